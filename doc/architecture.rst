@@ -1,0 +1,136 @@
+Inuvik-ISP architecture
+=======================
+
+The engine is eight units on one clock. Least area drives every choice: the long exposure's leading lines wait in DRAM, the temporal reference is stored as 12-bit companded codes, and every on-chip line buffer holds codes or reduced metrics.
+
+.. code-block:: text
+
+    s_axis --> inu_rx ingress --long--> inu_stg ring writer --> inu_mem --AXI4--> DRAM ring
+                  |                                                ^
+                  +--short--> inu_stg short FIFO --+               |
+                                inu_stg join <-----+-- ring reader +
+                                     | raw pair
+                              inu_rx conditioning (black level, PWL)
+                                     | 16-bit linear pair
+                                  inu_mrg --tap--> inu_stat
+                                     | 20-bit merged
+                                  inu_tnr <--> inu_mem (reference read and write)
+                                     | 20-bit value and 12-bit code
+                                  inu_snr --> m_axis
+    APB4 <--> inu_csr --contexts--> every unit;  events --> inu_csr --> irq_o
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Storage at 3840, 12 bits
+   * - ``inu_rx``
+     - Ingress: demux by TDEST, line and frame checks, pairing decisions, context allocation, overflow drops. Conditioning: black level and linearization on the joined pairs.
+     - pipeline flops
+   * - ``inu_stg``
+     - Ring writer (packing, 128 slots), long-frame queue, ring reader, short FIFO of ``MAX_WIDTH`` beats, join.
+     - short FIFO 3,840 x 26 b, read FIFO 8 bursts, write buffer 4 bursts
+   * - ``inu_mem``
+     - AXI4 master for four streams, least-slack arbitration, 16 outstanding reads.
+     - outstanding tables
+   * - ``inu_mrg``
+     - Ratio scaling, saturation weight, ghost metric and window, blend.
+     - 2 rows x 8-bit metric
+   * - ``inu_tnr``
+     - Reference read with offset and clamping, blend, compression, write-back.
+     - read FIFO 8 bursts, write buffer 4 bursts
+   * - ``inu_snr``
+     - 5x5 same-colour range filter on codes, two-row flush at every end of frame.
+     - 4 rows x 12-bit codes
+   * - ``inu_stat``
+     - Histogram and zones of merged green, two banks, lock and publish.
+     - 2 banks
+   * - ``inu_csr``
+     - APB4 registers, pending and committed sets, three contexts, errors, interrupts, statistics window with divider.
+     - register sets
+
+Common pieces live in ``rtl/common``: the package ``inu_pkg`` (widths, beat structs, configuration struct, memory client structs, frame events), the assertion macros, the FIFO, the RAM wrappers, the reset synchronizer, the bit-packing gearboxes and the compander.
+
+Internal links
+--------------
+
+Every pixel link after the join is valid/ready, carries one beat, and has registered outputs. A beat carries start of frame, end of line, end of frame and its context index on every beat, so a unit never has to remember where a frame came from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Type
+     - Flow control
+   * - ingress long and short beats to ``inu_stg``
+     - ``inu_raw_beat_t``
+     - valid with a same-cycle ready. A beat that finds ready low is dropped by ``inu_rx`` and counts as overflow.
+   * - ingress frame events to ``inu_stg``
+     - ``inu_fev_t``
+     - one event a cycle, applied before a beat of the same cycle
+   * - join to conditioning
+     - ``inu_pair_beat_t``
+     - valid/ready
+   * - conditioning to merge
+     - ``inu_lin_beat_t``
+     - valid/ready
+   * - merge to temporal filter, tapped by statistics
+     - ``inu_pix_beat_t``
+     - valid/ready, the tap counts a beat when valid and ready are high
+   * - temporal to spatial filter
+     - ``inu_nr_beat_t``
+     - valid/ready
+   * - spatial filter to output
+     - ``inu_pix_beat_t``
+     - valid/ready, then the top forms TDATA and TUSER
+
+Memory clients. Each of the four streams (ring write, ring read, reference write, reference read) talks to ``inu_mem`` with an ``inu_mem_req_t`` request (burst address and slack) under valid/ready. A read client asks only when its read FIFO has room for a whole burst, and read data come back as ``inu_mem_rdat_t`` with a valid and no ready. A write client asks only when a whole burst is in its buffer. ``inu_mem`` then pops the 16 beats with ``wr_pop`` (data ``inu_mem_wdat_t`` at the head of the buffer in that cycle) and returns one response (valid and error) a burst, in request order per stream. Slack is the number of beats the client can still deliver (read) or take (write) before it starves or fills. ``inu_mem`` grants the smallest slack, round-robin among equals.
+
+Errors. ``inu_rx``, ``inu_stg`` and ``inu_tnr`` each report ``inu_err_evt_t`` events (context and class bits). ``inu_csr`` keeps the error bits of every context, counts a class once per frame and raises the interrupt. It exports the bits of every context, and the top reads them for TUSER on the end-of-frame beat.
+
+Contexts. ``inu_rx`` asks ``inu_csr`` for a context at each accepted long start of frame and at each short start of frame without a partner. The grant is in the same cycle. A context has two holds, the end of frame at the output and the completion of the frame's reference writes, and is free when both are released. ``inu_rx`` drops a context at once when it releases a long frame without a short partner.
+
+Ingress and pairing
+-------------------
+
+``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent.
+
+Stagger ring
+------------
+
+Long lines are packed at ``IN_BITS`` a pixel into bursts, each line from a burst boundary, in 128 slots of a fixed pitch derived from ``MAX_WIDTH`` and ``IN_BITS``. Every slot has a bad bit (line absent: short, aborted or failed write). The long-frame queue has one entry per context, holding the first slot, the lines written, whether the frame is closed, its context and whether it is paired. A second queue holds the short frames in arrival order, each naming its long entry or none.
+
+The ring reader reads the lines of the paired frame at the head of the short-frame queue, in order, each line once, skipping bad lines. A read burst is requested only after the write response of that burst, and only when the read FIFO has room for it. A slot is freed when its last read burst has returned, or when it is skipped or released. Slots are freed in order, so a free pointer that only advances keeps the ring simple.
+
+The join pops a short beat only when the long beat for it is at the head of the read FIFO, or when the long line is known absent (not written and the long frame closed, a bad slot, or an unpaired frame). Line and frame structure at the join come from the start-of-line and start-of-frame markers in the short FIFO. A line that ends early is padded with its last beat. The last beat of a line is held until the next marker shows whether it ends the frame, unless it is line ``HEIGHT`` - 1. At the end of a frame the join releases the long entry and its unread slots.
+
+Storage budget
+--------------
+
+The target is at most 640 kbit of SRAM and flops at 3840, counted by ``make synth`` as physical macro bits plus flip-flop bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - kbit
+   * - ``inu_snr`` rows, 4 x 3840 x 12
+     - 184.3
+   * - ``inu_mrg`` ghost metric, 2 x 3840 x 8
+     - 61.4
+   * - ``inu_stg`` short FIFO, 3840 x 26
+     - 99.8
+   * - Read FIFOs, 2 x 8 bursts
+     - 32.8
+   * - Write buffers, 2 x 4 bursts
+     - 16.4
+   * - ``inu_stat``, 2 banks
+     - 32
+   * - Register sets, contexts and pipeline flops (estimate)
+     - 60
+   * - Total
+     - about 487

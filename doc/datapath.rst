@@ -1,0 +1,141 @@
+Inuvik-ISP datapath
+===================
+
+This note gives the exact integer arithmetic of every pixel stage. The reference model implements the same integers, so the output of a good frame matches it bit for bit. Register names are those of the interface note, and every register value is taken from the frame's own context.
+
+Notation
+--------
+
+- ``x >> n`` is floor division by 2^n, also for negative x. ``x << n`` is multiplication by 2^n.
+- ``clamp(x, lo, hi)`` limits x to the closed range.
+- A pixel is at column x (0 to ``WIDTH`` - 1, counted from the first beat of its line) and row y (counted from the frame's start of frame). A beat holds columns x and x + 1 with x even. ``pix[0]`` is column x.
+- ``W`` is the frame's ``WIDTH`` and ``H`` its number of output lines (``HEIGHT``, or fewer for a frame cut short).
+- Green sits at column parity ``gp(y) = GREEN_ODD xor (y mod 2)``.
+
+Log2 in Q5.4
+~~~~~~~~~~~~
+
+``LQ(0) = 0``. For v >= 1, let e = floor(log2 v) and m = floor(32 · v / 2^e) - 32, the five bits below the leading one (zero-filled when e < 5). Then ``LQ(v) = 16·e + LTAB[m]`` with ``LTAB[m] = round(16 · log2(1 + m/32))``::
+
+   LTAB = 0 1 1 2 3 3 4 5 5 6 6 7 7 8 8 9 9 10 10 11 11 12 12 13 13 13 14 14 15 15 15 16
+
+Black level and linearization
+-----------------------------
+
+For each exposure e (long L, short S) and each pixel with raw code r (the low ``IN_BITS`` of its 16-bit field), with F = ``IN_BITS`` - 5 and K the exposure's ``PWL`` knots::
+
+   d   = max(r - BLACK_e, 0)
+   s   = d >> F                      (0 to 31)
+   f   = d mod 2^F
+   lin = clamp(K[s] + (((K[s+1] - K[s]) · f + 2^(F-1)) >> F), 0, 65535)
+
+The long pixel is clipped when its raw code r (before black level) is at or above ``CLIP_L``.
+
+Merge
+-----
+
+With L and S the linear long and short values of one pixel::
+
+   Ss = min((S · RATIO + 128) >> 8, 2^20 - 1)
+
+Saturation weight, with KW = max(``KNEE_LOG2``, 8)::
+
+   ws = 0                                   if the long pixel is absent or clipped
+   ws = 256                                 if L <= KNEE
+   ws = max(256 - ((L - KNEE) >> (KW - 8)), 0)   otherwise
+
+Ghost metric of every pixel::
+
+   δ    = |Ss - L|
+   σL²  = ((A_L · L) >> 8) + B_L
+   σS²  = ((A_S · S) >> 8) + B_S
+   V    = σL² + ((RATIO_SQ · σS²) >> 8)
+   m    = clamp(2·LQ(δ) - LQ(V) + 128, 0, 255)
+
+An absent long pixel has m = 255. So m = 128 means a difference of one sigma, and every 16 steps double the ratio of squared difference to variance.
+
+Ghost weight of pixel (x, y), over the six same-colour pixels of rows y - 2 and y at columns x - 2, x and x + 2. A column outside 0 to W - 1 is replaced by x, and row y - 2 by row y when y < 2::
+
+   Σ   = sum of the six metrics
+   a   = min((Σ · 43) >> 8, 255)
+   gw  = GHOST_LUT[a >> 4]
+
+Merged value::
+
+   w = (ws · (256 - gw) + 128) >> 8
+   M = min((L · w + Ss · (256 - w) + 128) >> 8, 2^20 - 1)
+
+When the long exposure is absent or clipped, w is 0 and M = Ss, which also covers both exposures clipped.
+
+Compander
+---------
+
+A settings set holds g = ``COMP_G`` (Q8.8, 2 or more), o = ``COMP_O``, c0 = ``COMP_C0`` and gi = ``COMP_GINV``. Compression of a 20-bit value x and expansion of a 12-bit code c are::
+
+   C(x) = clamp(isqrt(((g · x) >> 8) + o) - c0, 0, 4095)
+   E(c) = min((max((c + c0)² + (c + c0) - o, 0) · gi + 2^15) >> 16, 2^20 - 1)
+
+isqrt is the floor of the square root. For a merged-domain noise model σ² = a·x + b and a code step of q sigma, firmware writes g = round(256 · 4 / (q² · a)), o = round(4·b / (q² · a²)), c0 = isqrt(o) and gi = round(2^24 / g). We use q = 0.5 in the tests.
+
+Scale selection
+---------------
+
+The temporal and spatial filters choose a difference scale per pixel from the code c of the pixel being filtered. Below ``NR_CKNEE`` the merged value comes from the long exposure and above it increasingly from the scaled short exposure, whose noise is larger::
+
+   t        = clamp(((c - NR_CKNEE) · NR_CSLOPE) >> 4, 0, 256)
+   sc(lo,hi) = (lo · (256 - t) + hi · t + 128) >> 8
+
+Temporal filter
+---------------
+
+The filter keeps two reference buffers, A and B. Each remembers the ``WIDTH``, ``HEIGHT``, base address and compander set that it was last written with, and whether it has been written since the filter was last off.
+
+Frame decisions. For a frame with ``TNR_EN`` = 0 the output is the input, nothing is read or written, and both buffers count as unwritten. For a frame with ``TNR_EN`` = 1 the write buffer is the one that the last writing frame did not write (A after reset or after a frame with the filter off), and the read buffer is the other one. The frame is bypassed when any of these holds:
+
+- the read buffer is unwritten (first frame after enable),
+- the frame before it was bad, as recorded when the frame's first beat reaches the filter,
+- the read buffer's stored ``WIDTH``, ``HEIGHT`` or base address differs from the frame's ``WIDTH``, ``HEIGHT`` and ``REF_BASE`` of that buffer.
+
+A bypassed frame outputs its input and writes the reference. After the frame, the write buffer holds the frame's settings.
+
+Filtered pixels. Output pixel (x, y) reads the stored code ``cr`` at ``(cl(x + DX, W), cl(y + DY, H))``, where ``cl`` keeps a coordinate that is inside 0 to N - 1 and otherwise moves it to the nearest coordinate of the same parity inside (``cl(v, N) = v mod 2`` for v < 0 and ``N - 2 + (v mod 2)`` for v > N - 1). An offset wholly outside the frame therefore reads only the edge row or column. With C_R and E_R using the read buffer's stored compander set::
+
+   r   = E_R(cr)
+   cx  = C_R(x_in)
+   d   = |cx - cr|
+   s   = sc(TNR_SCALE_LO, TNR_SCALE_HI) with t from cx
+   i   = min((d · s) >> 8, 15)
+   α   = BLEND_LUT[i]
+   y   = clamp(r + ((α · (x_in - r) + 128) >> 8), 0, 2^20 - 1)
+
+A beat whose two reference pixels lie, even in part, in a burst whose read failed, or in a row whose write failed, outputs its input unfiltered.
+
+Write-back and code. Every output pixel of the filter also carries ``c = C(y)`` with the frame's own compander set. With ``TNR_EN`` = 1 the code is written to the write buffer at (x, y). The spatial filter uses the same code.
+
+Spatial filter
+--------------
+
+With ``SNR_EN`` = 0 the output is the input, with no delay. With ``SNR_EN`` = 1, pixel (x, y) with centre code c0 uses nine same-colour taps at column offsets i and row offsets j in {-2, 0, 2}, and a green pixel adds the four diagonal greens at (±1, ±1). A tap's coordinates are moved inside the frame with ``cl`` of the temporal filter, using W and H, which keeps its colour. Tap classes index ``SNR_SW``: centre (0), axial (1), diagonal at ±2 (2) and green diagonal (3). For each tap k with code ck::
+
+   s   = sc(SNR_SCALE_LO, SNR_SCALE_HI) with t from c0
+   ik  = min((|ck - c0| · s) >> 8, 15)
+   wk  = (SNR_SW[class_k] · SNR_RW[ik] + 128) >> 8
+   Wt  = Σ wk            (at most 3,302)
+   N   = Σ wk · ck
+
+If Wt = 0 the mean is c0. Otherwise the mean is formed with a 257-entry reciprocal table and no divider::
+
+   T[j] = floor((2^25 / (2048 + 8j) + 1) / 2),  j = 0 to 256
+   e    = floor(log2 Wt)
+   Wn   = Wt << (11 - e)            (2048 to 4095)
+   i    = (Wn >> 3) - 256
+   f    = Wn mod 8
+   R    = T[i] - (((T[i] - T[i+1]) · f) >> 3)
+   mean = min((N · R + 2^(12+e)) >> (13 + e), 4095)
+
+The output is E(mean) with the frame's compander set.
+
+Statistics
+----------
+
+On every beat that leaves the merge, the green pixel G = ``pix[gp(y)]`` is counted in histogram bin ``clamp(LQ(G) - HIST_OFFSET, 0, 255)``. Its zone is ``16 · min(floor(y / ZONE_H), 8) + min(floor(x / ZONE_W), 15)`` with x the beat's even column, and the zone adds G to its sum and 1 to its count. The bank is published with the frame's end of frame. Histogram counts are 24 bits, zone sums 44 bits and zone counts 23 bits, none of which can overflow at legal sizes.

@@ -1,0 +1,578 @@
+Inuvik-ISP interface
+====================
+
+Inuvik-ISP takes the long and short exposures of a staggered-HDR Bayer sensor on one AXI4-Stream port, keeps the long exposure's leading lines in a DRAM ring, merges the two exposures and filters the result in time and space. The merged, filtered frame leaves as 20-bit linear Bayer at two pixels a clock. This note gives everything that can be seen at the ports and registers. The arithmetic of every pixel stage is in the datapath note (``doc/datapath.rst``), and the units behind the ports are in ``doc/architecture.rst``.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range tested
+     - Meaning
+   * - ``MAX_WIDTH``
+     - 3840
+     - 1280 to 4096
+     - Widest line in pixels. Sets the short FIFO, the ring pitch and every line buffer.
+   * - ``IN_BITS``
+     - 12
+     - 10 to 14
+     - Width of a raw sensor code.
+   * - ``MAX_STAGGER``
+     - 64
+     - 8 to 64
+     - Largest lead of the long exposure in lines.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` (450 MHz). ``rst_ni`` is asynchronous and active low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock for pixels, AXI and APB.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low. Released inside the block on the clock.
+   * - ``s_axis_tvalid_i``
+     - in
+     - 1
+     - Input beat valid.
+   * - ``s_axis_tready_o``
+     - out
+     - 1
+     - High whenever the block is out of reset. Never used for flow control.
+   * - ``s_axis_tdata_i``
+     - in
+     - 32
+     - Bits 15:0 hold pixel x and bits 31:16 pixel x+1, each ``IN_BITS`` wide in the low bits. Upper bits are ignored.
+   * - ``s_axis_tdest_i``
+     - in
+     - 1
+     - 0 for the long exposure, 1 for the short exposure.
+   * - ``s_axis_tuser_i``
+     - in
+     - 1
+     - Start of frame, on the first beat of an exposure's frame.
+   * - ``s_axis_tlast_i``
+     - in
+     - 1
+     - Last beat of a line.
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - Output beat valid.
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - Output beat taken.
+   * - ``m_axis_tdata_o``
+     - out
+     - 40
+     - Bits 19:0 hold pixel x and bits 39:20 pixel x+1, unsigned 20-bit linear.
+   * - ``m_axis_tuser_o``
+     - out
+     - 3
+     - Bit 0 start of frame, bit 1 end of frame, bit 2 frame error (valid on the end-of-frame beat, 0 elsewhere).
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last beat of a line.
+   * - ``m_axi_aw*``
+     - out
+     - AXI4
+     - ``awid`` 2, ``awaddr`` 40, ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awcache`` 4, ``awprot`` 3, ``awvalid``, and ``awready`` in.
+   * - ``m_axi_w*``
+     - out
+     - AXI4
+     - ``wdata`` 128, ``wstrb`` 16, ``wlast``, ``wvalid``, and ``wready`` in.
+   * - ``m_axi_b*``
+     - in
+     - AXI4
+     - ``bid`` 2, ``bresp`` 2, ``bvalid``, and ``bready`` out.
+   * - ``m_axi_ar*``
+     - out
+     - AXI4
+     - ``arid`` 2, ``araddr`` 40, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2, ``arcache`` 4, ``arprot`` 3, ``arvalid``, and ``arready`` in.
+   * - ``m_axi_r*``
+     - in
+     - AXI4
+     - ``rid`` 2, ``rdata`` 128, ``rresp`` 2, ``rlast``, ``rvalid``, and ``rready`` out.
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``paddr_i``
+     - in
+     - 12
+     - Byte address. Bits 1:0 are ignored.
+   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 32, 4, 3
+     - APB4 write data, byte strobes and protection. ``pprot_i`` is ignored.
+   * - ``pready_o``, ``prdata_o``, ``pslverr_o``
+     - out
+     - 1, 32, 1
+     - APB4 response.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set.
+
+Input stream
+------------
+
+Every beat holds two horizontally adjacent pixels of one exposure. Lines are even in width and start on an even column, so each beat holds one green pixel and one red or blue pixel. ``s_axis_tready_o`` is high in every cycle outside reset, and a beat with ``s_axis_tvalid_i`` high is taken in that cycle. Beats of the two exposures may interleave in any way, and each exposure is tracked on its own.
+
+The long exposure must lead. Long line n+S must start before short line n starts, where S is the committed ``STAGGER`` of the frame (0 to ``MAX_STAGGER``), and ``STAGGER`` + 2 must be less than ``HEIGHT``. At a short start of frame the long frame in progress must have received between S and S + 2 lines. A long line that arrives later than its short line is tolerated as long as the short FIFO can hold the short beats that wait for it (``MAX_WIDTH`` beats less the output backlog).
+
+No horizontal blanking is needed. The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
+
+The output may be stalled. Beats that wait for the output are held in the short FIFO, which holds ``MAX_WIDTH`` beats. Legal traffic needs at most about 1,100 beats for the memory round trip at stagger 0 and up to ``MAX_WIDTH``/2 beats for the spatial filter's flush at the end of a frame. The output may therefore hold ``m_axis_tready_i`` low for up to 512 cycles at a time, provided that over every input line period it takes beats at least as fast as short beats arrive. A longer stall overflows the short FIFO, with the outcome given under Errors.
+
+Output stream
+-------------
+
+Exactly one output pixel leaves for every pixel of every accepted short line, in raster order, and every output line has ``WIDTH`` pixels. Start of frame marks the first beat of a frame. End of frame marks the last beat of the frame's last line, which is line ``HEIGHT`` - 1 or, for a frame cut short, the last accepted line. With the spatial filter on, the frame leaves two lines after its input. With it off, the last beat of each line is held until the block knows whether the line ends the frame (the next short line or start of frame has arrived, or the line is line ``HEIGHT`` - 1).
+
+The frame error bit is set on the end-of-frame beat when any error class of the frame was recorded by the time that beat leaves. Every error except a reference write error is certain to be recorded by then. A reference write error can reach the writing frame after its end of frame has left, and then shows only in the counters, the interrupt status and the next frames (see Errors).
+
+Configuration and shadowing
+---------------------------
+
+Firmware writes the pending set and then sets ``CTRL.APPLY``. At the next long-exposure start of frame that the block accepts, the pending set is copied into the committed set and ``APPLY`` clears. At every accepted long start of frame the committed set (after that copy) is also copied into one of three frame contexts, and the frame carries the index of its context through the whole pipeline. Every unit takes its settings from the context of the frame it is working on, so a unit that starts a frame late still sees that frame's settings.
+
+A short start of frame that finds no long partner takes a new context, copied from the committed set after any pending ``APPLY`` has been taken.
+
+A context is freed when the frame's end of frame has been taken at the output and all its reference writes have received their write responses. A long frame that is released without a short partner frees its context at once. A start of frame that finds no free context drops its frame. Three contexts cover every legal traffic pattern, because a context is held for at most the frame's own period plus two output lines and the memory round trip.
+
+Registers marked shadowed in the map belong to the pending set. Reads of them return the pending value. Registers not shadowed take effect at once.
+
+A write to a pending register in the same cycle as a commit lands in the pending set after the copy and takes part in the next commit. A write of ``APPLY`` in the cycle of a commit leaves ``APPLY`` set for the next start of frame.
+
+Register map
+------------
+
+Addresses are byte offsets. Unlisted addresses return ``PSLVERR`` with read data 0, and a write there changes nothing. Writes honour ``pstrb_i``. Reserved bits read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Field
+     - Bits
+     - Reset
+     - Access
+     - Shadowed
+   * - 0x000
+     - ``ID``
+     - constant ``0x494E5530``
+     - 31:0
+     - 0x494E5530
+     - RO
+     - no
+   * - 0x004
+     - ``CTRL``
+     - ``ENABLE`` [0], ``APPLY`` [1] (write 1 sets, reads 1 until committed), ``STAT_LOCK`` [2]
+     - 2:0
+     - 0
+     - RW
+     - no
+   * - 0x008
+     - ``STATUS``
+     - ``CTX_BUSY`` [2:0], ``STAT_VALID`` [3] (a bank has been published), ``STAT_BANK`` [4], ``STAT_ERR`` [5] (error flag of the published bank's frame)
+     - 5:0
+     - 0
+     - RO
+     - no
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - ``FRAME_DONE`` [0], ``STAT_READY`` [1], ``GEOM_L`` [2], ``GEOM_S`` [3], ``OVERFLOW`` [4], ``MISSING`` [5], ``RING_ERR`` [6], ``REF_ERR`` [7], ``STAT_OVERRUN`` [8]
+     - 8:0
+     - 0
+     - W1C
+     - no
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - same bits as ``IRQ_STATUS``
+     - 8:0
+     - 0
+     - RW
+     - no
+   * - 0x014
+     - ``FRAME_STATUS``
+     - error classes [5:0] of the last frame whose end of frame left the output, frame count [31:16] (wraps)
+     - 31:0
+     - 0
+     - RO
+     - no
+   * - 0x018
+     - ``SFIFO_PEAK``
+     - highest short FIFO fill in beats since the last write to this register (any write clears it)
+     - 12:0
+     - 0
+     - RW
+     - no
+   * - 0x020 + 4k
+     - ``ERR_CNT[k]``, k = 0 to 5
+     - frames that recorded error class k (``GEOM_L``, ``GEOM_S``, ``OVERFLOW``, ``MISSING``, ``RING_ERR``, ``REF_ERR``), saturating at 0xFFFF; any write clears it
+     - 15:0
+     - 0
+     - RW
+     - no
+   * - 0x038
+     - ``ERR_CNT[6]``
+     - statistics overruns, saturating; any write clears it
+     - 15:0
+     - 0
+     - RW
+     - no
+   * - 0x040
+     - ``RING_BASE_LO``
+     - ring base address bits 31:8
+     - 31:8
+     - 0
+     - RW
+     - no
+   * - 0x044
+     - ``RING_BASE_HI``
+     - ring base address bits 39:32
+     - 7:0
+     - 0
+     - RW
+     - no
+   * - 0x080
+     - ``GEOM``
+     - ``WIDTH`` [12:0] (even, 64 to ``MAX_WIDTH``), ``HEIGHT`` [27:16] (8 to 4095)
+     - 
+     - ``MAX_WIDTH``, 2160
+     - RW
+     - yes
+   * - 0x084
+     - ``MODE``
+     - ``STAGGER`` [6:0], ``TNR_EN`` [8], ``SNR_EN`` [9], ``GREEN_ODD`` [10] (green at odd columns of even rows)
+     - 
+     - 0
+     - RW
+     - yes
+   * - 0x088
+     - ``BLACK``
+     - ``BLACK_L`` [13:0], ``BLACK_S`` [29:16]
+     - 
+     - 0
+     - RW
+     - yes
+   * - 0x08C
+     - ``CLIP``
+     - ``CLIP_L`` [13:0], raw long code from which the long exposure counts as clipped
+     - 13:0
+     - 2^``IN_BITS`` - 1
+     - RW
+     - yes
+   * - 0x090
+     - ``RATIO``
+     - exposure ratio, Q5.8, 256 to 4096
+     - 12:0
+     - 256
+     - RW
+     - yes
+   * - 0x094
+     - ``RATIO_SQ``
+     - ratio squared, Q10.8, written by firmware as round(``RATIO``^2 / 256)
+     - 17:0
+     - 256
+     - RW
+     - yes
+   * - 0x098
+     - ``KNEE``
+     - ``KNEE`` [15:0] (linear long value), ``KNEE_LOG2`` [19:16] (blend width is 2^``KNEE_LOG2``, values below 8 act as 8)
+     - 
+     - 0xC000, 12
+     - RW
+     - yes
+   * - 0x09C
+     - ``NOISE_A``
+     - ``A_L`` [15:0], ``A_S`` [31:16], Q8.8 gains of σ² = a·x + b
+     - 
+     - 256, 256
+     - RW
+     - yes
+   * - 0x0A0
+     - ``NOISE_B``
+     - ``B_L`` [15:0], ``B_S`` [31:16], offsets of σ² = a·x + b
+     - 
+     - 16, 16
+     - RW
+     - yes
+   * - 0x0A4
+     - ``COMP_G``
+     - compander gain g, Q8.8
+     - 15:0
+     - 4096
+     - RW
+     - yes
+   * - 0x0A8
+     - ``COMP_O``
+     - compander offset o
+     - 23:0
+     - 256
+     - RW
+     - yes
+   * - 0x0AC
+     - ``COMP_C0``
+     - compander code offset c0
+     - 14:0
+     - 16
+     - RW
+     - yes
+   * - 0x0B0
+     - ``COMP_GINV``
+     - round(2^24 / ``COMP_G``)
+     - 23:0
+     - 4096
+     - RW
+     - yes
+   * - 0x0B4
+     - ``NR_SEL``
+     - ``NR_CKNEE`` [11:0], ``NR_CSLOPE`` [23:16]
+     - 
+     - 4095, 0
+     - RW
+     - yes
+   * - 0x0B8
+     - ``TNR_OFFSET``
+     - ``DX`` [7:0], ``DY`` [15:8], signed, even, -64 to 64
+     - 
+     - 0
+     - RW
+     - yes
+   * - 0x0BC
+     - ``TNR_SCALE``
+     - ``TNR_SCALE_LO`` [11:0], ``TNR_SCALE_HI`` [27:16]
+     - 
+     - 256, 256
+     - RW
+     - yes
+   * - 0x0C0, 0x0C4
+     - ``REF_BASE_A_LO``, ``_HI``
+     - reference buffer A address bits 31:8 and 39:32
+     - 
+     - 0
+     - RW
+     - yes
+   * - 0x0C8, 0x0CC
+     - ``REF_BASE_B_LO``, ``_HI``
+     - reference buffer B address bits 31:8 and 39:32
+     - 
+     - 0
+     - RW
+     - yes
+   * - 0x0D0
+     - ``SNR_SCALE``
+     - ``SNR_SCALE_LO`` [11:0], ``SNR_SCALE_HI`` [27:16]
+     - 
+     - 256, 256
+     - RW
+     - yes
+   * - 0x0D4
+     - ``SNR_SW``
+     - spatial weights, centre [7:0], axial [15:8], diagonal [23:16], green diagonal [31:24]
+     - 
+     - 255, 128, 64, 128
+     - RW
+     - yes
+   * - 0x0D8
+     - ``HIST_OFFSET``
+     - histogram bin offset in Q5.4
+     - 8:0
+     - 0
+     - RW
+     - yes
+   * - 0x0DC
+     - ``ZONE``
+     - ``ZONE_W`` [11:0], ``ZONE_H`` [27:16], zone size in pixels, each at least 2, ``ZONE_W`` even
+     - 
+     - 240, 240
+     - RW
+     - yes
+   * - 0x100 + 4i
+     - ``GHOST_LUT[i]``, i = 0 to 15
+     - ghost weight, 0 to 256
+     - 8:0
+     - 0
+     - RW
+     - yes
+   * - 0x140 + 4i
+     - ``BLEND_LUT[i]``
+     - temporal blend factor α, 0 to 256
+     - 8:0
+     - 256
+     - RW
+     - yes
+   * - 0x180 + 4i
+     - ``SNR_RW[i]``
+     - spatial range weight, 0 to 255
+     - 7:0
+     - 255
+     - RW
+     - yes
+   * - 0x200 + 4k
+     - ``PWL_L[k]``, k = 0 to 32
+     - long-exposure knot k, 16-bit linear value
+     - 15:0
+     - min(2048·k, 65535)
+     - RW
+     - yes
+   * - 0x300 + 4k
+     - ``PWL_S[k]``
+     - short-exposure knot k
+     - 15:0
+     - min(2048·k, 65535)
+     - RW
+     - yes
+   * - 0x400 + 4i
+     - ``HIST[i]``, i = 0 to 255
+     - published histogram bin i
+     - 23:0
+     - 0
+     - RO
+     - no
+   * - 0x800 + 4z
+     - ``ZONE_AVG[z]``, z = 16·row + column, 0 to 143
+     - published zone average, floor(sum / count), 0 when the count is 0
+     - 19:0
+     - 0
+     - RO
+     - no
+
+Writing a field outside its stated range gives undefined pixels but never a hang, a lost beat or a broken frame structure.
+
+Statistics window
+-----------------
+
+``HIST`` and ``ZONE_AVG`` read the published bank. A histogram read completes with one wait state. A zone average read divides the zone's sum by its count when it is read, and ``pready_o`` stays low for up to 48 cycles while it does. Before any bank is published both windows read 0.
+
+A frame's statistics are published in the cycle its end of frame leaves the merge, together with its error flag in ``STATUS.STAT_ERR``, and ``IRQ_STATUS.STAT_READY`` is set. If ``CTRL.STAT_LOCK`` is set at that moment, the frame's statistics are discarded, the published bank stays as it is, ``IRQ_STATUS.STAT_OVERRUN`` is set and ``ERR_CNT[6]`` counts. An APB read samples the published bank in the first cycle of its access phase, so a read in the publish cycle returns the bank published before.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits are set by their events and cleared by writing 1. A set event and a clear of the same bit in one cycle leave the bit set. ``irq_o`` is high while (``IRQ_STATUS`` and ``IRQ_ENABLE``) is not zero. ``FRAME_DONE`` is set when an end of frame is taken at the output. An error class bit is set when a frame first records that class, and ``MISSING`` is also set when a start of frame is dropped for want of a context.
+
+Errors
+------
+
+Each case below sets its error class on the frame named and counts that frame once in ``ERR_CNT``. A frame with any class set is a bad frame. Pixel values that the table calls absent come from the short exposure alone (see the datapath note).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Class
+     - Outcome
+   * - Line with fewer than ``WIDTH``/2 beats, short exposure
+     - ``GEOM_S``
+     - The line is padded to ``WIDTH`` by repeating its last beat.
+   * - Line with fewer than ``WIDTH``/2 beats, long exposure
+     - ``GEOM_L``
+     - The long line is absent.
+   * - Line with more than ``WIDTH``/2 beats
+     - ``GEOM_L`` or ``GEOM_S``
+     - Beats past ``WIDTH``/2 are dropped. The line ends at beat ``WIDTH``/2.
+   * - Lines past ``HEIGHT``
+     - ``GEOM_L`` or ``GEOM_S``
+     - Dropped until the next start of frame of that exposure.
+   * - Short start of frame before ``HEIGHT`` short lines (frame cut short)
+     - ``GEOM_S`` on the cut frame
+     - The output frame ends with the last accepted line and carries end of frame. Its unread ring lines are released. The new frame starts clean.
+   * - Long start of frame before ``HEIGHT`` long lines
+     - ``GEOM_L`` on the cut long frame
+     - Short lines with no long line are joined with the long exposure absent.
+   * - Start of frame in the middle of a line
+     - as above
+     - The line in progress ends there and is treated as a short line.
+   * - Beats before the first start of frame, while disabled, or after a drop of the rest of a frame
+     - none
+     - Discarded until the next start of frame of that exposure.
+   * - Short FIFO full, ring write buffer full, or no free ring slot
+     - ``OVERFLOW``
+     - The beat and the rest of its line are dropped. A short line that lost its tail is padded. A long line that lost its tail is absent. If the line's first beat was dropped, the rest of that exposure's frame is dropped, so a short frame ends early there and the remaining long lines are absent.
+   * - Long frame that receives more than S + 2 lines without a short partner
+     - ``MISSING`` on the long frame
+     - The long frame is released with its ring slots and context, and its remaining lines are discarded.
+   * - Short start of frame with no long frame holding S to S + 2 lines
+     - ``MISSING`` on the short frame
+     - The frame is joined with the long exposure absent on every line. Older unpaired long frames are released.
+   * - Start of frame with no free context
+     - ``MISSING`` (interrupt and counter only)
+     - That exposure's frame is discarded.
+   * - ``SLVERR`` or ``DECERR`` on a ring write
+     - ``RING_ERR``
+     - The long line is absent.
+   * - ``SLVERR`` or ``DECERR`` on a ring read
+     - ``RING_ERR``
+     - Every beat whose long pixels lie in a failed burst is joined with the long exposure absent.
+   * - ``SLVERR`` or ``DECERR`` on a reference read
+     - ``REF_ERR``
+     - Every beat whose reference pixels lie in a failed burst passes the temporal filter unfiltered (output = input).
+   * - ``SLVERR`` or ``DECERR`` on a reference write
+     - ``REF_ERR`` on the writing frame and, when it reads that buffer, the reading frame
+     - The next frame that reads the buffer treats the rows with a failed write like a failed read. If the error is known when that frame starts, the frame bypasses the filter instead, as after any bad frame.
+
+An error response never stops the engine. Every response is consumed, and the engine goes on with the next burst.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Order or outcome
+   * - Ring slot: read against its write
+     - A read burst is issued only after the write of the same burst has returned its write response. Each written line is read at most once, and a slot is reused only after the read data of its last burst have returned.
+   * - Reference buffer: read against the previous frame's write
+     - A read of reference row r is issued only after every burst of rows 0 to r of the frame that wrote the buffer has returned its write response.
+   * - Reference buffer: read against the same frame's write
+     - Never meet. Reads use one buffer and writes the other, and the two swap at every frame that writes a reference.
+   * - Histogram bin hit on consecutive cycles
+     - Both updates count. The second sees the first.
+   * - APB read of the statistics window in the publish cycle
+     - Returns the bank published before.
+   * - Pending register write in the cycle of a commit
+     - Lands after the copy, in the next commit.
+   * - ``IRQ_STATUS`` clear in the cycle of a set
+     - The bit stays set.
+   * - Error counter write in the cycle of an increment
+     - The counter clears and the increment is lost.
+
+Reset
+-----
+
+There is one clock and one reset. ``rst_ni`` is asserted asynchronously and released on the clock through a two-stage synchronizer. While the internal reset is asserted, and for the cycle it is released in, no port accepts or starts a transfer: ``s_axis_tready_o``, ``pready_o``, ``m_axis_tvalid_o``, every AXI ``valid`` and ``ready`` are low. After reset every register holds its reset value, the block is disabled, every context is free and all AXI transactions that were outstanding are forgotten. The memory must be reset with the block, because a response to a forgotten transaction would be taken as a response to a new one.
+
+An APB access that starts in the first cycle after reset is extended with ``pready_o`` low until the block can take it, and then completes normally. A stream beat in the first cycle after reset is taken (``s_axis_tready_o`` is high) and, because the block is disabled, discarded.
+
+DRAM layout
+-----------
+
+The ring holds 128 line slots at ``RING_BASE``. Every slot has the same pitch, P_ring = ceil(``MAX_WIDTH`` · ``IN_BITS`` / 2048) bursts of 256 bytes, whatever ``WIDTH`` is, so a change of ``WIDTH`` never moves a slot. Slot s starts at ``RING_BASE`` + 256 · P_ring · s.
+
+Reference buffers A and B each hold ``HEIGHT`` rows of P_ref = ceil(``WIDTH`` · 12 / 2048) bursts. Row r starts at base + 256 · P_ref · r.
+
+A line is packed from its first pixel, ``IN_BITS`` (ring) or 12 (reference) bits a pixel, the first pixel in the lowest bits of the lowest byte. Bit k of the line is bit (k mod 128) of beat floor(k / 128) of the line. The line's last burst is written in full, and bytes past the line's last bit have their write strobes low. Bits of a partly used byte past the last pixel are written as 0.
+
+Every burst is INCR, 16 beats of 16 bytes (``axlen`` 15, ``axsize`` 4), 256-byte aligned, with ``axcache`` 0b0011 and ``axprot`` 0. ID 0 is the ring and ID 1 the reference, for reads and writes alike. The block keeps at most 16 read bursts outstanding, takes read data of the two IDs interleaved, and holds ``rready`` and ``bready`` high outside reset.

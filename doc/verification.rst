@@ -1,0 +1,50 @@
+Inuvik-ISP verification
+=======================
+
+We verify the block against one transaction-level reference model, written from the interface and datapath notes without reading the RTL. The model turns a test case into a stimulus file and an expectation file. A module-based SystemVerilog testbench replays the stimulus through bus-functional models, compares every output beat with the expectation, and writes what it saw for the target measurements.
+
+Environment
+-----------
+
+- ``dv/model``: the fixed-point NumPy model (``inu_model.py``), the float64 model of the same algorithms (``inu_float.py``), the scene generator (gradients, step edges, moving rectangles, Poisson-Gaussian noise on fixed seeds), the case generator and the target measurements.
+- ``dv/tests/cases``: one JSON file per test case, written by hand. The generator expands it into ``stim.txt`` and ``expect.txt`` in the build folder.
+- ``dv/tb``: the testbench top ``tb_top``, the stream BFM, the AXI4 slave memory model, the APB BFM, the scoreboard and the cycle watchdog.
+- ``dv/unit``: unit testbenches of the hardest units.
+
+Stimulus file
+-------------
+
+One command a line, executed in order by one sequencer. Numbers are decimal unless marked hex.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Meaning
+   * - ``I n``
+     - Stream idle for n cycles.
+   * - ``B dest data user last``
+     - One input beat (data hex, 8 digits).
+   * - ``W addr data``
+     - APB write (hex). The stream is idle while it runs.
+   * - ``R addr data mask``
+     - APB read, compared under the mask (hex).
+   * - ``P addr data mask timeout``
+     - Poll by APB reads until (read and mask) equals data (hex), failing after timeout cycles.
+   * - ``M key value``
+     - Memory model setting: ``rlat`` read latency in cycles, ``blat`` write response latency, ``bw`` percent of peak bandwidth, ``rerr id n`` (SLVERR on the n-th read burst of ID id from now), ``werr id n`` (likewise for writes).
+   * - ``S pct``
+     - Output TREADY high with this probability in percent.
+   * - ``T n``
+     - Output TREADY held low for n cycles from now.
+   * - ``Z n``
+     - Reset asserted for n cycles at this point.
+   * - ``E``
+     - End: wait until the expectation is used up, then finish.
+
+Expectation file
+----------------
+
+``F mode err`` opens an expected output frame. ``mode`` is ``exact`` (every beat compared), ``struct`` (beat count, line ends and flags compared, data not) or ``any`` (any beats until the next start of frame). ``err`` is ``0``, ``1`` or ``x``. ``D data user last`` is one output beat (data hex, 10 digits). ``Z`` marks a reset point, at which the scoreboard drops what is left of the frame in progress.
+
+The testbench writes every output beat to ``out.txt`` as ``cycle data user last`` for the target measurements.

@@ -1,0 +1,221 @@
+// Shared widths, beat and configuration types of the Inuvik-ISP engine.
+package inu_pkg;
+
+  // PIXEL FORMATS
+  localparam int unsigned RawW = 14;  // raw code field, IN_BITS in the low bits
+  localparam int unsigned LinW = 16;  // linear exposure value
+  localparam int unsigned PixW = 20;  // merged and output pixel
+  localparam int unsigned CodeW = 12;  // companded code
+  localparam int unsigned ColW = 13;  // pixel column, up to 4096
+  localparam int unsigned RowW = 12;  // pixel row, up to 4095
+  localparam int unsigned Knots = 33;
+  localparam int unsigned LutN = 16;
+  localparam int unsigned WgtW = 9;  // Q0.8 weight, 0 to 256
+
+  // FRAME CONTEXTS
+  localparam int unsigned CtxN = 3;
+  localparam int unsigned CtxW = 2;
+
+  // AXI AND DRAM
+  localparam int unsigned AddrW = 40;
+  localparam int unsigned AxiDataW = 128;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 2;
+  localparam int unsigned BurstBeats = 16;
+  localparam int unsigned BurstBytes = 256;
+  localparam int unsigned BurstBits = BurstBytes * 8;
+  localparam int unsigned BurstAddrW = AddrW - 8;  // address of a 256-byte burst
+  localparam int unsigned MaxReadOut = 16;
+  localparam int unsigned RingSlots = 128;
+  localparam int unsigned SlackW = 16;
+
+  // MEMORY STREAMS
+  typedef enum logic [0:0] {
+    STREAM_RING = 1'b0,
+    STREAM_REF  = 1'b1
+  } inu_stream_e;
+
+  // ERROR CLASSES, one bit each in frame status, interrupts and counters
+  typedef enum int unsigned {
+    ERR_GEOM_L   = 0,
+    ERR_GEOM_S   = 1,
+    ERR_OVERFLOW = 2,
+    ERR_MISSING  = 3,
+    ERR_RING     = 4,
+    ERR_REF      = 5
+  } inu_err_class_e;
+  localparam int unsigned ErrN = 6;
+  typedef logic [ErrN-1:0] inu_err_t;
+
+  // Interrupt causes: frame done, statistics ready, the six error classes, statistics overrun
+  localparam int unsigned IrqFrameDone = 0;
+  localparam int unsigned IrqStatReady = 1;
+  localparam int unsigned IrqErrBase = 2;
+  localparam int unsigned IrqStatOverrun = 8;
+  localparam int unsigned IrqN = 9;
+
+  // Context holders, each releases its hold once per frame
+  localparam int unsigned HoldOut = 0;  // end of frame accepted at the output
+  localparam int unsigned HoldRef = 1;  // reference writes of the frame completed
+  localparam int unsigned HoldN = 2;
+
+  // CONFIGURATION, one copy each for the pending set, the committed set and every context
+  typedef struct packed {
+    // geometry and mode
+    logic [ColW-1:0] width;
+    logic [RowW-1:0] height;
+    logic [6:0] stagger;
+    logic green_odd;
+    logic tnr_en;
+    logic snr_en;
+    // conditioning
+    logic [RawW-1:0] black_l;
+    logic [RawW-1:0] black_s;
+    logic [RawW-1:0] clip_l;
+    logic [Knots-1:0][LinW-1:0] pwl_l;
+    logic [Knots-1:0][LinW-1:0] pwl_s;
+    // merge and ghost
+    logic [12:0] ratio;  // Q5.8
+    logic [17:0] ratio_sq;  // Q10.8
+    logic [LinW-1:0] knee;
+    logic [3:0] knee_log2;
+    logic [15:0] noise_a_l;  // Q8.8
+    logic [15:0] noise_a_s;  // Q8.8
+    logic [15:0] noise_b_l;
+    logic [15:0] noise_b_s;
+    logic [LutN-1:0][WgtW-1:0] ghost_lut;
+    // compander
+    logic [15:0] comp_g;  // Q8.8
+    logic [23:0] comp_o;
+    logic [14:0] comp_c0;
+    logic [23:0] comp_ginv;  // Q8.16
+    // noise-reduction scale selection
+    logic [CodeW-1:0] nr_cknee;
+    logic [7:0] nr_cslope;
+    // temporal filter
+    logic signed [7:0] tnr_dx;
+    logic signed [7:0] tnr_dy;
+    logic [11:0] tnr_scale_lo;
+    logic [11:0] tnr_scale_hi;
+    logic [LutN-1:0][WgtW-1:0] blend_lut;
+    logic [BurstAddrW-1:0] ref_base_a;
+    logic [BurstAddrW-1:0] ref_base_b;
+    // spatial filter
+    logic [11:0] snr_scale_lo;
+    logic [11:0] snr_scale_hi;
+    logic [3:0][7:0] snr_sw;  // centre, axial, diagonal, green diagonal
+    logic [LutN-1:0][7:0] snr_rw;
+    // statistics
+    logic [8:0] hist_offset;
+    logic [11:0] zone_w;
+    logic [11:0] zone_h;
+  } inu_cfg_t;
+
+  typedef inu_cfg_t [CtxN-1:0] inu_ctx_arr_t;
+
+  // BEATS ON THE PIXEL PATH (two horizontally adjacent pixels)
+
+  // One exposure at ingress (inu_rx to inu_stg)
+  typedef struct packed {
+    logic [1:0][RawW-1:0] pix;
+    logic sof;  // first beat of the exposure's frame
+    logic sol;  // first beat of a line
+    logic eol;  // last beat of a line
+    logic [CtxW-1:0] ctx;
+  } inu_raw_beat_t;
+
+  // Joined pair of raw codes (inu_stg to inu_rx conditioning)
+  typedef struct packed {
+    logic [1:0][RawW-1:0] lng;
+    logic [1:0][RawW-1:0] sht;
+    logic absent;  // long exposure not available for this beat
+    logic sof;
+    logic eol;
+    logic eof;
+    logic [CtxW-1:0] ctx;
+  } inu_pair_beat_t;
+
+  // Linear pair (inu_rx conditioning to inu_mrg)
+  typedef struct packed {
+    logic [1:0][LinW-1:0] lng;
+    logic [1:0][LinW-1:0] sht;
+    logic [1:0] lclip;  // long raw code at or above CLIP_L
+    logic absent;
+    logic sof;
+    logic eol;
+    logic eof;
+    logic [CtxW-1:0] ctx;
+  } inu_lin_beat_t;
+
+  // Merged or filtered pixels (inu_mrg to inu_tnr and inu_stat, inu_snr to the output)
+  typedef struct packed {
+    logic [1:0][PixW-1:0] pix;
+    logic sof;
+    logic eol;
+    logic eof;
+    logic [CtxW-1:0] ctx;
+  } inu_pix_beat_t;
+
+  // Temporal filter output with the codes of the current compander (inu_tnr to inu_snr)
+  typedef struct packed {
+    logic [1:0][PixW-1:0] pix;
+    logic [1:0][CodeW-1:0] code;
+    logic sof;
+    logic eol;
+    logic eof;
+    logic [CtxW-1:0] ctx;
+  } inu_nr_beat_t;
+
+  // FRAME EVENTS (inu_rx ingress to inu_stg), applied before a beat of the same cycle
+  typedef enum logic [2:0] {
+    FEV_NONE        = 3'd0,
+    FEV_LNG_CLOSE   = 3'd1,  // latest long frame gets no more lines
+    FEV_LNG_RELEASE = 3'd2,  // latest long frame released unpaired, slots freed, lines discarded
+    FEV_SHT_PAIR    = 3'd3,  // new short frame joins the latest long frame
+    FEV_SHT_ABSENT  = 3'd4   // new short frame has no long frame
+  } inu_fev_e;
+
+  typedef struct packed {
+    inu_fev_e kind;
+    logic [CtxW-1:0] ctx;
+  } inu_fev_t;
+
+  // MEMORY CLIENT INTERFACE (inu_stg and inu_tnr to inu_mem)
+  typedef struct packed {
+    logic [BurstAddrW-1:0] burst;  // 256-byte burst address
+    logic [SlackW-1:0] slack;  // beats left before the client starves or fills
+  } inu_mem_req_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic last;
+    logic err;  // SLVERR or DECERR on this beat
+  } inu_mem_rdat_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+  } inu_mem_wdat_t;
+
+  // ERROR EVENT (any unit to inu_csr)
+  typedef struct packed {
+    logic valid;
+    logic [CtxW-1:0] ctx;
+    inu_err_t bits;
+  } inu_err_evt_t;
+
+  // SHARED ARITHMETIC
+
+  // 16 * log2(1 + m / 32), rounded, for the five bits below the leading one
+  function automatic logic [4:0] log2_frac(input logic [4:0] mant);
+    logic [4:0] lut[32];
+    lut = '{
+        5'd0, 5'd1, 5'd1, 5'd2, 5'd3, 5'd3, 5'd4, 5'd5,
+        5'd5, 5'd6, 5'd6, 5'd7, 5'd7, 5'd8, 5'd8, 5'd9,
+        5'd9, 5'd10, 5'd10, 5'd11, 5'd11, 5'd12, 5'd12, 5'd13,
+        5'd13, 5'd13, 5'd14, 5'd14, 5'd15, 5'd15, 5'd15, 5'd16
+    };
+    return lut[mant];
+  endfunction
+
+endpackage

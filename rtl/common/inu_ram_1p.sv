@@ -1,0 +1,28 @@
+// One-port RAM wrapper with one cycle of read latency.
+module inu_ram_1p #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic             clk_i,
+    input  logic             en_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    output logic [WIDTH-1:0] rdata_o
+);
+
+  // BEHAVIOURAL MODEL
+  logic [WIDTH-1:0] mem_q[DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      if (we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end else begin
+        rdata_o <= mem_q[addr_i];
+      end
+    end
+  end
+
+endmodule
