@@ -1,0 +1,57 @@
+# Inuvik-ISP build and sign-off targets
+
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+
+BUILD ?= build
+FLIST := rtl/inu.f
+TOP := inu_top
+JOBS ?= $(shell nproc)
+
+# Shipped builds: MAX_WIDTH IN_BITS MAX_STAGGER
+BUILDS := 3840_12_64 1280_10_8 4096_14_64
+params = -GMAX_WIDTH=$(word 1,$(subst _, ,$(1))) -GIN_BITS=$(word 2,$(subst _, ,$(1))) -GMAX_STAGGER=$(word 3,$(subst _, ,$(1)))
+
+.PHONY: all lint elab test coverage formal mutants synth pnr model clean
+
+all: lint elab test
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint verilator $$b"; \
+	  verilator --lint-only -Wall -DSYNTHESIS lint/verilator.vlt -f $(FLIST) --top-module $(TOP) $(call params,$$b); \
+	  verilator --lint-only -Wall lint/verilator.vlt -f $(FLIST) --top-module $(TOP) $(call params,$$b); \
+	  echo "lint slang $$b"; \
+	  slang -q -f $(FLIST) --top $(TOP) $(call params,$$b); \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  scripts/elab.sh $(TOP) "$(call params,$$b)" $(BUILD)/elab/$$b.log; \
+	done
+
+test:
+	python3 scripts/run_tests.py --jobs $(JOBS)
+
+coverage:
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
+
+formal:
+	$(MAKE) -C formal
+
+mutants:
+	python3 scripts/mutants.py run
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
