@@ -42,9 +42,13 @@ One command a line, executed in order by one sequencer. Numbers are decimal unle
    * - ``E``
      - End: wait until the expectation is used up, then finish.
 
+In ``B`` lines the data are 8 hex digits and the other fields decimal. ``W`` and ``R`` take hex. In ``P`` the timeout is decimal and the rest hex. In ``M rerr id n`` and ``M werr id n``, n = 1 names the next burst.
+
 Expectation file
 ----------------
 
-``F mode err`` opens an expected output frame. ``mode`` is ``exact`` (every beat compared), ``struct`` (beat count, line ends and flags compared, data not) or ``any`` (any beats until the next start of frame). ``err`` is ``0``, ``1`` or ``x``. ``D data user last`` is one output beat (data hex, 10 digits). ``Z`` marks a reset point, at which the scoreboard drops what is left of the frame in progress.
+``F mode err`` opens an expected output frame. ``mode`` is ``exact`` (every beat compared), ``struct`` (beat count, line ends and flags compared, data not) or ``any`` (any beats until the next start of frame). ``err`` is ``0``, ``1`` or ``x``. ``D data user last`` is one output beat (data hex, 10 digits). ``Z`` marks a reset point, at which the scoreboard drops what is left of the frame in progress. With ``err x`` the error bit of the ``D`` lines is written as 0 and ignored. An ``F any`` frame has no ``D`` lines.
+
+A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the seed, the scene, register settings, timing (``blank``, ``dense`` or ``line`` with 3,333-cycle line slots, jitter), memory settings, output readiness, and per frame the geometry, stagger, register changes, injected faults and stalls. A ``measure`` field names the target that ``measure.py`` computes from ``out.txt``. Statistics are checked with ``P``, ``R`` and ``W`` lines only: after the frame count in ``FRAME_STATUS`` and ``STAT_READY`` are seen, the check sets ``STAT_LOCK``, reads the bins and zones, unlocks and clears ``STAT_READY``.
 
 The testbench writes every output beat to ``out.txt`` as ``cycle data user last`` for the target measurements.

@@ -1,0 +1,561 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import inu_model as im  # noqa: E402
+import inu_pixel as px  # noqa: E402
+import inu_regs as regs  # noqa: E402
+import scenes  # noqa: E402
+
+LONG, SHORT = im.LONG, im.SHORT
+POLL_TIMEOUT = 400000
+SETTLE = 4000
+
+# Settings every case starts from, unless it overrides them
+BASE_SETTINGS = {
+    "RATIO": 1024, "KNEE": 0xC000, "KNEE_LOG2": 12,
+    "A_L": 2048, "A_S": 2048, "B_L": 1024, "B_S": 1024,
+    "REF_BASE_A": 0x0100000000, "REF_BASE_B": 0x0180000000,
+    "ZONE_W": 16, "ZONE_H": 4,
+}
+RING_BASE = 0x0080000000
+IRQ_ENABLE_ALL = 0x1FF
+
+
+def load_case(path):
+    with open(path) as f:
+        return json.load(f)
+
+
+class Builder:
+    def __init__(self, case, seed_override=None):
+        self.case = case
+        build = case.get("build", {})
+        self.max_width = int(build.get("MAX_WIDTH", 3840))
+        self.in_bits = int(build.get("IN_BITS", 12))
+        self.max_stagger = int(build.get("MAX_STAGGER", 64))
+        self.seed = int(case.get("seed", 1) if seed_override is None else seed_override)
+        self.rng = np.random.default_rng([self.seed, 99])
+        self.fields = regs.Fields(self.max_width, self.in_bits)
+        self.pending = self.fields.reset()
+        self.ctrl = 0
+        self.apply_outstanding = False
+        self.cmds = []
+        self.cycle = 0
+        self.timing = dict(case.get("timing", {}))
+        self.snap_count = 0
+
+    # COMMAND HELPERS
+    def idle(self, n):
+        n = int(n)
+        if n > 0:
+            self.cmds.append(("I", n))
+            self.cycle += n
+
+    def write(self, addr, data):
+        self.cmds.append(("W", addr, data))
+        self.cycle += 3
+
+    def ctrl_write(self, value):
+        self.ctrl = value & (regs.CTRL_ENABLE | regs.CTRL_LOCK)
+        self.write(regs.ADDR["CTRL"], value)
+
+    def program(self, settings, force=False):
+        """Write changed pending registers, then APPLY."""
+        values = self.fields.expand(settings)
+        changed = [k for k, v in values.items() if force or self.pending[k] != v]
+        if not changed:
+            return False
+        if self.apply_outstanding:
+            self.cmds.append(("P", regs.ADDR["CTRL"], 0, regs.CTRL_APPLY, POLL_TIMEOUT))
+        self.pending.update(values)
+        for addr in self.fields.addrs_of(changed):
+            self.write(addr, self.fields.word(self.pending, addr))
+        self.ctrl_write(self.ctrl | regs.CTRL_APPLY)
+        self.apply_outstanding = True
+        self.idle(8)
+        return True
+
+    # FRAMES
+    def frame_settings(self):
+        """Cumulative register settings and geometry of every frame."""
+        base = dict(BASE_SETTINGS)
+        unit = 1 << (16 - self.in_bits)
+        base.update({"A_L": int(unit * 0.5 * 256), "A_S": int(unit * 0.5 * 256),
+                     "B_L": unit * unit * 4, "B_S": unit * unit * 4})
+        base.update(self.case.get("settings", {}))
+        frames = []
+        current = dict(base)
+        for index, fr in enumerate(self.case["frames"]):
+            repeat = int(fr.get("repeat", 1))
+            for r in range(repeat):
+                current = dict(current)
+                current.update(fr.get("regs", {}))
+                for key, field in (("width", "WIDTH"), ("height", "HEIGHT"), ("stagger", "STAGGER")):
+                    if key in fr:
+                        current[field] = fr[key]
+                if "RATIO" in fr.get("regs", {}) and "RATIO_SQ" not in fr.get("regs", {}):
+                    current["RATIO_SQ"] = int(round(current["RATIO"] ** 2 / 256))
+                if "comp_model" in fr:
+                    a, b = fr["comp_model"]
+                    current.update(px.comp_settings(a, b, fr.get("comp_q", 0.5)))
+                entry = dict(fr)
+                entry["settings"] = current
+                entry["source"] = index
+                entry["repeat_index"] = r
+                frames.append(entry)
+        for fr in frames:
+            s = fr["settings"]
+            s.setdefault("WIDTH", 64)
+            s.setdefault("HEIGHT", 8)
+            s.setdefault("STAGGER", 2)
+            if "RATIO_SQ" not in s:
+                s["RATIO_SQ"] = int(round(s["RATIO"] ** 2 / 256))
+            if "COMP_G" not in s:
+                unit = 1 << (16 - self.in_bits)
+                a, b = self.case.get("comp_model", [unit * 0.5 * s["RATIO"] / 256, unit * unit * 4.0])
+                s.update(px.comp_settings(a, b, self.case.get("comp_q", 0.5)))
+        return frames
+
+    def raw_frames(self, fr, index):
+        s = fr["settings"]
+        width, height = s["WIDTH"], s["HEIGHT"]
+        spec = dict(self.case.get("scene", {}))
+        spec.update(fr.get("scene", {}))
+        spec.setdefault("ratio", s["RATIO"] / 256.0)
+        frame_index = fr.get("scene_frame", index)
+        seed = fr.get("seed", self.seed)
+        extra = 4 if any(f.get("kind") == "extra_lines" for f in fr.get("faults", [])) else 0
+        lng, sht = scenes.frame_pair(spec, width, height + extra, frame_index, seed, self.in_bits,
+                                     s.get("BLACK_L", 0), s.get("BLACK_S", 0))
+        return lng, sht
+
+    def lines_of(self, raw, width, height, faults, exp):
+        """Input lines of one exposure as (beats, has_last) after the stream faults."""
+        beats = raw.reshape(raw.shape[0], width // 2, 2)
+        lines = [(beats[y], True) for y in range(height)]
+        for f in faults:
+            if f.get("exp", "S") != exp:
+                continue
+            kind = f["kind"]
+            if kind == "missing_frame":
+                return []
+            if kind == "short_line":
+                y = f["line"]
+                lines[y] = (lines[y][0][:f.get("beats", width // 4)], True)
+            elif kind == "long_line":
+                y = f["line"]
+                extra = np.repeat(lines[y][0][-1:], f.get("extra", 4), axis=0)
+                lines[y] = (np.concatenate([lines[y][0], extra]), True)
+            elif kind == "extra_lines":
+                for k in range(f.get("count", 2)):
+                    lines.append((beats[height + k], True))
+            elif kind == "missing_lines":
+                lines = lines[:height - f.get("count", 2)]
+            elif kind == "cut":
+                keep = f["lines"]
+                partial = f.get("partial", 0)
+                lines = lines[:keep]
+                if partial:
+                    lines.append((beats[keep][:partial], False))
+        return lines
+
+    def build(self):
+        frames = self.frame_settings()
+        tm = self.timing
+        overlap = tm.get("overlap", False)
+        mode = tm.get("mode", "blank")
+        hblank = int(tm.get("hblank", 0 if mode != "blank" else 16))
+        jitter = int(tm.get("jitter", 0 if mode != "blank" else 8))
+        vblank = int(tm.get("vblank", 0 if mode == "dense" else 64))
+        line_cycles = int(tm.get("line_cycles", 0))
+        gap_pct = float(tm.get("gap_pct", 0))
+        lead_extra = tm.get("lead_extra", 0)
+
+        # SETUP
+        mem = self.case.get("memory", {})
+        for key in ("rlat", "blat", "bw"):
+            if key in mem:
+                self.cmds.append(("M", key, int(mem[key])))
+        self.cmds.append(("S", int(self.case.get("out_ready", 100))))
+        self.write(regs.ADDR["RING_BASE_LO"], RING_BASE & 0xFFFFFF00)
+        self.write(regs.ADDR["RING_BASE_HI"], (RING_BASE >> 32) & 0xFF)
+        self.write(regs.ADDR["IRQ_ENABLE"], IRQ_ENABLE_ALL)
+        self.program(frames[0]["settings"], force=True)
+        self.ctrl_write(regs.CTRL_ENABLE if not frames[0].get("start_disabled") else 0)
+        self.idle(16)
+
+        count = len(frames)
+        long_lines, short_lines = [], []
+        for index, fr in enumerate(frames):
+            s = fr["settings"]
+            lng, sht = self.raw_frames(fr, index)
+            faults = fr.get("faults", [])
+            long_lines.append(self.lines_of(lng, s["WIDTH"], s["HEIGHT"], faults, "L"))
+            short_lines.append(self.lines_of(sht, s["WIDTH"], s["HEIGHT"], faults, "S"))
+
+        extra = [int(self.rng.integers(0, 2)) if lead_extra == "random" else int(lead_extra) for _ in frames]
+        fl = nl = fs = ns = 0
+        emitted_long = [0] * count
+        short_done = [False] * count
+        programmed = [False] * count
+        programmed[0] = True
+        last_type = None
+        slot_start = None
+        slot_types = set()
+
+        def short_started(g):
+            return fs > g or (fs == g and ns > 0)
+
+        def long_ok():
+            if fl >= count:
+                return False
+            if nl == 0 and fl > 0:
+                if not short_lines[fl - 1]:
+                    if emitted_long[fl - 1] < len(long_lines[fl - 1]):
+                        return False
+                elif not short_started(fl - 1):
+                    return False
+                if not overlap and fs < fl:
+                    return False
+            if short_lines[fl] and fs <= fl:
+                done = ns if fs == fl else 0
+                if nl > frames[fl]["settings"]["STAGGER"] + done + extra[fl]:
+                    return False
+            return True
+
+        def short_ok():
+            if fs >= count or not short_lines[fs]:
+                return False
+            need_long = len(long_lines[fs])
+            if need_long == 0:
+                return fl > fs
+            if fl < fs:
+                return False
+            if fl > fs:
+                return True
+            need = min(ns + frames[fs]["settings"]["STAGGER"] + 1 + extra[fs], need_long)
+            return emitted_long[fs] >= need
+
+        while fl < count or fs < count:
+            while fl < count and not long_lines[fl]:
+                fl += 1
+                nl = 0
+            while fs < count and not short_lines[fs] and (fl > fs or emitted_long[fs] >= len(long_lines[fs])):
+                short_done[fs] = True
+                fs += 1
+                ns = 0
+            if fl >= count and fs >= count:
+                break
+            lo, so = long_ok(), short_ok()
+            if not lo and not so:
+                raise RuntimeError("stimulus schedule stuck at long %d.%d short %d.%d" % (fl, nl, fs, ns))
+            take_short = so and (not lo or last_type == LONG)
+            dest = SHORT if take_short else LONG
+            f = fs if take_short else fl
+            n = ns if take_short else nl
+            fr = frames[f]
+            beats, has_last = (short_lines if take_short else long_lines)[f][n]
+
+            # frame start actions
+            if n == 0 and not programmed[f]:
+                if dest == LONG or not long_lines[f]:
+                    self.idle(fr.get("gap_before", 0))
+                    self.program(fr["settings"])
+                    programmed[f] = True
+            if n == 0 and dest == LONG:
+                if fr.get("disable_before"):
+                    self.idle(SETTLE)
+                    self.ctrl_write(0)
+                self.idle(vblank)
+                for fault in fr.get("faults", []):
+                    if fault["kind"] == "ring_werr":
+                        self.idle(SETTLE)
+                        k = fault["line"] * im.ring_bursts(fr["settings"]["WIDTH"], self.in_bits) \
+                            + fault.get("burst", 0) + 1
+                        self.cmds.append(("M", "werr", 0, k))
+                        self.cmds.append(("FAULT", f, "ring_w", fault["line"], fault.get("burst", 0)))
+            if n == 0 and dest == SHORT:
+                if fr.get("enable_before_short"):
+                    self.ctrl_write(self.ctrl | regs.CTRL_ENABLE)
+                    self.idle(4)
+                self.mem_faults_before_short(f, fr)
+            if take_short and "stall" in fr and fr["stall"].get("line", 0) == n:
+                self.cmds.append(("T", int(fr["stall"]["cycles"])))
+
+            # line timing
+            if line_cycles:
+                if slot_start is None or dest in slot_types:
+                    if slot_start is not None:
+                        self.idle(slot_start + line_cycles - self.cycle)
+                    slot_start = self.cycle
+                    slot_types = set()
+                slot_types.add(dest)
+            self.idle(hblank + (int(self.rng.integers(0, jitter + 1)) if jitter else 0))
+
+            # beats
+            for k in range(len(beats)):
+                if gap_pct and self.rng.random() * 100 < gap_pct:
+                    self.idle(int(self.rng.integers(1, 4)))
+                sof = int(n == 0 and k == 0)
+                last = int(has_last and k == len(beats) - 1)
+                self.cmds.append(("B", dest, int(beats[k][0]), int(beats[k][1]), sof, last, f))
+                self.cycle += 1
+
+            last_type = dest
+            if take_short:
+                ns += 1
+                if ns == len(short_lines[fs]):
+                    self.after_short(fs, frames[fs])
+                    short_done[fs] = True
+                    fs += 1
+                    ns = 0
+            else:
+                nl += 1
+                emitted_long[fl] = nl
+                if nl == len(long_lines[fl]):
+                    fl += 1
+                    nl = 0
+
+        self.final_check(frames)
+        return frames
+
+    def mem_faults_before_short(self, f, fr):
+        width = fr["settings"]["WIDTH"]
+        for fault in fr.get("faults", []):
+            kind = fault["kind"]
+            line, burst = fault.get("line", 0), fault.get("burst", 0)
+            if kind == "ring_rerr":
+                k = line * im.ring_bursts(width, self.in_bits) + burst + 1
+                self.idle(SETTLE)
+                self.cmds.append(("M", "rerr", 0, k))
+                self.cmds.append(("FAULT", f, "ring_r", line, burst))
+            elif kind == "ref_rerr":
+                per_row = len(im.ref_read_bursts(width, regs.signed8(self.fields.expand(
+                    {"DX": fr["settings"].get("DX", 0)})["DX"])))
+                k = line * per_row + burst + 1
+                self.idle(SETTLE)
+                self.cmds.append(("M", "rerr", 1, k))
+                self.cmds.append(("FAULT", f, "ref_r", line, burst))
+            elif kind == "ref_werr":
+                k = line * im.ref_pitch(width) + burst + 1
+                self.idle(SETTLE)
+                self.cmds.append(("M", "werr", 1, k))
+                self.cmds.append(("FAULT", f, "ref_w", line, burst))
+
+    def after_short(self, f, fr):
+        self.idle(fr.get("gap_after", 0))
+        for action in fr.get("after", []):
+            kind = action["kind"]
+            if kind == "stats":
+                self.stats_check(action)
+            elif kind == "lock":
+                self.idle(action.get("wait", 0))
+                self.snapshot("poll", action)
+                self.ctrl_write(self.ctrl | regs.CTRL_LOCK)
+            elif kind == "idle":
+                self.idle(action["cycles"])
+            elif kind == "write":
+                self.write(int(action["addr"], 0), int(action["data"], 0))
+
+    def snapshot(self, what, action):
+        key = self.snap_count
+        self.snap_count += 1
+        self.cmds.append(("SNAP", key))
+        self.cmds.append(("CHK", what, key, action))
+
+    def stats_check(self, action):
+        self.snapshot("stats", action)
+        self.ctrl_write(self.ctrl & regs.CTRL_ENABLE)
+        self.write(regs.ADDR["IRQ_STATUS"], regs.IRQ_STAT_READY)
+
+    def final_check(self, frames):
+        self.snapshot("final", self.case.get("final", {}))
+
+
+# MODEL RUN AND SNAPSHOTS
+class Runner(im.Model):
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.snaps = {}
+
+    def on_event(self, ev):
+        if ev[0] == "SNAP":
+            self.snaps[ev[1]] = {
+                "frames": len(self.outputs),
+                "bank": self.bank,
+                "stat_valid": self.stat_valid,
+                "stat_err": self.stat_err,
+                "err_cnt": list(self.err_cnt),
+                "irq": self.irq_status,
+                "frame_status": self.frame_status,
+                "published": list(self.published),
+            }
+
+
+def expand_checks(cmds, snaps, case):
+    out = []
+    uncertain = set(case.get("uncertain_counters", []))
+    for c in cmds:
+        if c[0] in ("FAULT", "SNAP"):
+            continue
+        if c[0] != "CHK":
+            out.append(c)
+            continue
+        _, what, key, action = c
+        snap = snaps[key]
+        count = snap["frames"] & 0xFFFF
+        out.append(("P", regs.ADDR["FRAME_STATUS"], count << 16, 0xFFFF0000, POLL_TIMEOUT))
+        if what == "poll":
+            continue
+        if what == "stats":
+            if action.get("locked"):
+                overruns = snap["err_cnt"][6]
+                out.append(("P", regs.ERR_CNT_ADDR[6], overruns, 0xFFFF, POLL_TIMEOUT))
+                out.append(("R", regs.ADDR["IRQ_STATUS"], regs.IRQ_STAT_OVERRUN, regs.IRQ_STAT_OVERRUN))
+            else:
+                out.append(("P", regs.ADDR["IRQ_STATUS"], regs.IRQ_STAT_READY, regs.IRQ_STAT_READY, POLL_TIMEOUT))
+            out.append(("W", regs.ADDR["CTRL"], regs.CTRL_ENABLE | regs.CTRL_LOCK))
+            bank = snap["bank"]
+            out.append(("R", regs.ADDR["STATUS"], 0x8 | (snap["stat_err"] << 5), 0x28))
+            hist = bank["hist"]
+            which = action.get("hist", "nonzero")
+            if which == "all":
+                bins = range(256)
+            else:
+                nz = [i for i in range(256) if hist[i]]
+                zero = [i for i in range(256) if not hist[i]][:2]
+                bins = sorted(nz + zero)
+            for i in bins:
+                out.append(("R", regs.HIST_ADDR + 4 * i, int(hist[i]), 0xFFFFFF))
+            counts = bank["zone_count"]
+            zones = [z for z in range(144) if counts[z]]
+            unused = [z for z in range(144) if not counts[z]][:1]
+            if action.get("zones", "used") == "all":
+                zones = list(range(144))
+            else:
+                zones = zones + unused
+            for z in zones:
+                out.append(("R", regs.ZONE_AVG_ADDR + 4 * z, int(bank["zone_avg"][z]), 0xFFFFF))
+        if what == "final":
+            out.append(("I", 2000))
+            for k in range(7):
+                name = regs.ERR_NAMES[k] if k < 6 else "STAT_OVERRUN"
+                if name in uncertain:
+                    continue
+                value = action.get("counters", {}).get(name, snap["err_cnt"][k])
+                out.append(("R", regs.ERR_CNT_ADDR[k], value, 0xFFFF))
+            mask = 0x3
+            for k in range(6):
+                name = regs.ERR_NAMES[k]
+                if name not in uncertain and name not in action.get("counters", {}):
+                    mask |= 1 << (2 + k)
+            if "STAT_OVERRUN" not in uncertain:
+                mask |= regs.IRQ_STAT_OVERRUN
+            irq = snap["irq"]
+            for name, value in action.get("counters", {}).items():
+                if name in regs.ERR_BIT and value:
+                    irq |= 1 << (2 + regs.ERR_BIT[name])
+                    mask |= 1 << (2 + regs.ERR_BIT[name])
+            out.append(("R", regs.ADDR["IRQ_STATUS"], irq & mask, mask))
+            out.append(("R", regs.ADDR["ID"], regs.ID_VALUE, 0xFFFFFFFF))
+    return out
+
+
+def format_stim(cmds):
+    lines = []
+    pending_idle = 0
+    for c in cmds:
+        if c[0] == "I":
+            pending_idle += c[1]
+            continue
+        if pending_idle:
+            lines.append("I %d" % pending_idle)
+            pending_idle = 0
+        kind = c[0]
+        if kind == "B":
+            _, dest, d0, d1, sof, last, _ = c
+            lines.append("B %d %08x %d %d" % (dest, (d1 << 16) | d0, sof, last))
+        elif kind == "W":
+            lines.append("W %03x %08x" % (c[1], c[2]))
+        elif kind == "R":
+            lines.append("R %03x %08x %08x" % (c[1], c[2], c[3]))
+        elif kind == "P":
+            lines.append("P %03x %08x %08x %d" % (c[1], c[2], c[3], c[4]))
+        elif kind == "M":
+            lines.append("M " + " ".join(str(v) for v in c[1:]))
+        elif kind in ("S", "T", "Z"):
+            lines.append("%s %d" % (kind, c[1]))
+        else:
+            raise ValueError("unknown command %r" % (c,))
+    if pending_idle:
+        lines.append("I %d" % pending_idle)
+    lines.append("E")
+    return "\n".join(lines) + "\n"
+
+
+def format_expect(outputs, frames):
+    lines = []
+    for of in outputs:
+        fr = frames[of.tag] if of.tag is not None else {}
+        exp = fr.get("expect", {})
+        mode = exp.get("mode", of.mode)
+        err = str(exp.get("err", of.err))
+        lines.append("F %s %s" % (mode, err))
+        if mode == "any":
+            continue
+        for data, user, last in of.beats():
+            if err != "1":
+                user &= 3
+            lines.append("D %010x %d %d" % (data, user, last))
+    return "\n".join(lines) + "\n"
+
+
+def generate(case, outdir, seed=None):
+    b = Builder(case, seed)
+    frames = b.build()
+    model = Runner(b.max_width, b.in_bits, b.max_stagger)
+    events = [c for c in b.cmds if c[0] in ("B", "W", "FAULT", "SNAP")]
+    outputs = model.run(events)
+    cmds = expand_checks(b.cmds, model.snaps, case)
+    os.makedirs(outdir, exist_ok=True)
+    with open(os.path.join(outdir, "stim.txt"), "w") as f:
+        f.write(format_stim(cmds))
+    with open(os.path.join(outdir, "expect.txt"), "w") as f:
+        f.write(format_expect(outputs, frames))
+    meta = {
+        "build": {"MAX_WIDTH": b.max_width, "IN_BITS": b.in_bits, "MAX_STAGGER": b.max_stagger},
+        "frames": [{"tag": of.tag, "lines": int(of.data.shape[0]), "width": int(of.data.shape[1]),
+                    "err": of.err, "bypass": of.bypass} for of in outputs],
+        "cycles": b.cycle,
+    }
+    with open(os.path.join(outdir, "case.json"), "w") as f:
+        json.dump(meta, f, indent=1)
+    return model, frames, b
+
+
+def main():
+    ap = argparse.ArgumentParser(description="Expand a test case into stim.txt and expect.txt")
+    ap.add_argument("case")
+    ap.add_argument("outdir")
+    ap.add_argument("--seed", type=int)
+    ap.add_argument("--params", action="store_true", help="print the build parameters and exit")
+    args = ap.parse_args()
+    case = load_case(args.case)
+    if args.params:
+        build = case.get("build", {})
+        print(build.get("MAX_WIDTH", 3840), build.get("IN_BITS", 12), build.get("MAX_STAGGER", 64))
+        return 0
+    model, frames, b = generate(case, args.outdir, args.seed)
+    print("%s: %d output frames, about %d input cycles" % (os.path.basename(args.case), len(model.outputs), b.cycle))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,458 @@
+import numpy as np
+
+import inu_pixel as px
+import inu_regs as regs
+
+LONG = 0
+SHORT = 1
+BURST_BITS = 2048
+REF_BITS = 12
+LATE = "late"
+
+
+class ModelError(Exception):
+    pass
+
+
+class Context:
+    def __init__(self, model, cfg):
+        self.model = model
+        self.cfg = regs.derived(cfg)
+        self.err = 0
+        self.late = 0  # classes that may be recorded after the end of frame left
+        self.output = None
+
+    def record(self, cls, late=False):
+        bit = 1 << regs.ERR_BIT[cls]
+        if late:
+            self.late |= bit
+        if self.err & bit:
+            return
+        self.err |= bit
+        self.model.count_error(regs.ERR_BIT[cls])
+        if self.output is not None and self.output.err == "0":
+            self.output.err = "x"
+
+
+class LongFrame:
+    def __init__(self, ctx, tag):
+        self.ctx = ctx
+        self.tag = tag
+        self.width = ctx.cfg["WIDTH"]
+        self.height = ctx.cfg["HEIGHT"]
+        self.stagger = ctx.cfg["STAGGER"]
+        self.lines = []  # raw beats per line, None when absent
+        self.closed = False
+        self.paired = False
+        self.released = False
+
+
+class ShortFrame:
+    def __init__(self, ctx, partner, tag):
+        self.ctx = ctx
+        self.partner = partner
+        self.tag = tag
+        self.width = ctx.cfg["WIDTH"]
+        self.height = ctx.cfg["HEIGHT"]
+        self.lines = []
+        self.ended = False
+
+
+class Exposure:
+    def __init__(self):
+        self.state = "idle"  # idle: discard until start of frame
+        self.frame = None
+        self.line = []
+        self.skip_to_last = False
+
+
+class RefBuffer:
+    def __init__(self):
+        self.written = False
+        self.width = self.height = self.base = None
+        self.comp = None
+        self.codes = None
+        self.fail_rows = set()
+
+
+class OutFrame:
+    def __init__(self, tag, ctx, data, err):
+        self.tag = tag
+        self.ctx = ctx
+        self.data = data  # lines x WIDTH array of 20-bit pixels
+        self.err = err
+        self.mode = "exact"
+        self.stats = None
+        self.merged = None
+        self.bypass = None
+
+    def beats(self):
+        d = self.data
+        words = d[:, 0::2] | (d[:, 1::2] << 20)
+        lines, per_line = words.shape
+        out = []
+        for y in range(lines):
+            for k in range(per_line):
+                user = 0
+                if y == 0 and k == 0:
+                    user |= 1
+                last = int(k == per_line - 1)
+                if last and y == lines - 1:
+                    user |= 2
+                    if self.err == "1":
+                        user |= 4
+                out.append((int(words[y, k]), user, last))
+        return out
+
+
+class Model:
+    def __init__(self, max_width=3840, in_bits=12, max_stagger=64):
+        self.max_width = max_width
+        self.in_bits = in_bits
+        self.max_stagger = max_stagger
+        self.fields = regs.Fields(max_width, in_bits)
+        self.pending = self.fields.reset()
+        self.committed = self.fields.reset()
+        self.enable = False
+        self.apply = False
+        self.lock = False
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.err_cnt = [0] * 7
+        self.frame_count = 0
+        self.frame_status = 0
+        self.stat_valid = False
+        self.stat_err = 0
+        self.bank = None
+        self.ex = [Exposure(), Exposure()]
+        self.longs = []
+        self.shorts = []
+        self.outputs = []
+        self.bufs = [RefBuffer(), RefBuffer()]
+        self.last_written = None
+        self.prev_out = None
+        self.mem_faults = {}  # tag -> list of (kind, line, burst)
+        self.published = []  # (tag or None, stats) in publish order
+
+    # REGISTERS
+    def count_error(self, k):
+        self.err_cnt[k] = min(self.err_cnt[k] + 1, 0xFFFF)
+        self.irq_status |= 1 << (2 + k)
+
+    def apb_write(self, addr, data):
+        if addr == regs.ADDR["CTRL"]:
+            self.enable = bool(data & regs.CTRL_ENABLE)
+            self.apply = self.apply or bool(data & regs.CTRL_APPLY)
+            self.lock = bool(data & regs.CTRL_LOCK)
+        elif addr == regs.ADDR["IRQ_STATUS"]:
+            self.irq_status &= ~data
+        elif addr == regs.ADDR["IRQ_ENABLE"]:
+            self.irq_enable = data & 0x1FF
+        elif addr in regs.ERR_CNT_ADDR:
+            self.err_cnt[regs.ERR_CNT_ADDR.index(addr)] = 0
+        elif addr in self.fields.by_addr:
+            self.fields.write(self.pending, addr, data)
+
+    def commit(self):
+        if self.apply:
+            self.committed = dict(self.pending)
+            self.apply = False
+
+    # EVENTS
+    def run(self, events):
+        for ev in events:
+            kind = ev[0]
+            if kind == "B":
+                self.beat(*ev[1:])
+            elif kind == "W":
+                self.apb_write(ev[1], ev[2])
+            elif kind == "FAULT":
+                self.mem_faults.setdefault(ev[1], []).append(ev[2:])
+            else:
+                self.on_event(ev)
+        pending = [s.tag for s in self.shorts]
+        if pending:
+            raise ModelError("frames never completed at end of stimulus: %s" % pending)
+        return self.outputs
+
+    def on_event(self, ev):
+        pass
+
+    def beat(self, dest, d0, d1, sof, last, tag=None):
+        ex = self.ex[dest]
+        if sof:
+            self.end_frame(dest)
+            if not self.enable:
+                ex.state = "idle"
+                return
+            self.start_frame(dest, tag)
+        elif ex.state != "frame" or not self.enable:
+            if not self.enable:
+                ex.state = "idle"
+            return
+        f = ex.frame
+        half = f.width // 2
+        if ex.skip_to_last:
+            if last:
+                ex.skip_to_last = False
+            return
+        if len(f.lines) >= f.height:
+            f.ctx.record("GEOM_L" if dest == LONG else "GEOM_S", late=(dest == SHORT))
+            ex.state = "drop"
+            return
+        ex.line.append((d0, d1))
+        if len(ex.line) == half:
+            self.close_line(dest)
+            if not last:
+                f.ctx.record("GEOM_L" if dest == LONG else "GEOM_S")
+                ex.skip_to_last = True
+        elif last:
+            self.close_line(dest)
+
+    def close_line(self, dest):
+        ex = self.ex[dest]
+        f = ex.frame
+        beats = ex.line
+        ex.line = []
+        half = f.width // 2
+        if dest == SHORT:
+            if len(beats) < half:
+                f.ctx.record("GEOM_S")
+                beats = beats + [beats[-1]] * (half - len(beats))
+            f.lines.append(np.array(beats, np.int64).reshape(-1))
+            if len(f.lines) == f.height:
+                f.ended = True
+                self.drain()
+            return
+        if len(beats) < half:
+            f.ctx.record("GEOM_L")
+            f.lines.append(None)
+        else:
+            f.lines.append(np.array(beats, np.int64).reshape(-1))
+        if not f.paired and len(f.lines) > f.stagger + 2:
+            self.release(f)
+            return
+        if len(f.lines) == f.height:
+            f.closed = True
+            self.drain()
+
+    def end_frame(self, dest):
+        ex = self.ex[dest]
+        ex.skip_to_last = False
+        if ex.state == "idle" or ex.frame is None:
+            ex.line = []
+            return
+        f = ex.frame
+        if ex.state == "frame" and ex.line:
+            self.close_line(dest)
+        ex.line = []
+        if dest == SHORT:
+            if not f.ended:
+                if len(f.lines) < f.height:
+                    f.ctx.record("GEOM_S")
+                f.ended = True
+        elif not f.closed and not f.released:
+            if len(f.lines) < f.height:
+                f.ctx.record("GEOM_L")
+            f.closed = True
+        self.drain()
+
+    def release(self, lf):
+        lf.released = True
+        lf.closed = True
+        lf.ctx.record("MISSING")
+        if self.ex[LONG].frame is lf:
+            self.ex[LONG].state = "drop"
+
+    def start_frame(self, dest, tag):
+        ex = self.ex[dest]
+        ex.state = "frame"
+        ex.line = []
+        if dest == LONG:
+            self.commit()
+            lf = LongFrame(Context(self, self.committed), tag)
+            self.longs.append(lf)
+            ex.frame = lf
+            return
+        partner = None
+        if self.longs:
+            cand = self.longs[-1]
+            lines = len(cand.lines)
+            if (not cand.paired and not cand.released
+                    and cand.stagger <= lines <= cand.stagger + 2):
+                partner = cand
+        for lf in self.longs:
+            if lf is not partner and not lf.paired and not lf.released:
+                self.release(lf)
+        self.longs = [lf for lf in self.longs if lf is partner or (lf.paired and not lf.closed)]
+        if partner is not None:
+            partner.paired = True
+            ctx = partner.ctx
+        else:
+            self.commit()
+            ctx = Context(self, self.committed)
+            ctx.record("MISSING")
+        sf = ShortFrame(ctx, partner, tag)
+        self.shorts.append(sf)
+        ex.frame = sf
+
+    def drain(self):
+        while self.shorts:
+            sf = self.shorts[0]
+            if not sf.ended or (sf.partner is not None and not sf.partner.closed):
+                return
+            self.shorts.pop(0)
+            self.finish(sf)
+
+    # PIXEL PATH OF ONE FRAME
+    def long_frame(self, sf, rows, width):
+        ib = self.in_bits
+        lng = np.zeros((rows, width), np.int64)
+        absent = np.ones((rows, width), bool)
+        lf = sf.partner
+        faults = self.mem_faults.get(lf.tag, []) if lf is not None else []
+        werr = {line for kind, line, _ in faults if kind == "ring_w"}
+        for y in range(rows):
+            if lf is None or y >= len(lf.lines) or lf.lines[y] is None:
+                continue
+            if y in werr:
+                sf.ctx.record("RING_ERR")
+                continue
+            lng[y] = lf.lines[y]
+            absent[y] = False
+        beat_lo = np.arange(width // 2) * 2 * ib
+        beat_hi = beat_lo + 2 * ib - 1
+        for kind, line, burst in faults:
+            if kind != "ring_r" or line >= rows or absent[line].all():
+                continue
+            hit = (beat_lo <= BURST_BITS * burst + BURST_BITS - 1) & (beat_hi >= BURST_BITS * burst)
+            if hit.any():
+                sf.ctx.record("RING_ERR")
+                absent[line] |= np.repeat(hit, 2)
+        return lng, absent
+
+    def finish(self, sf):
+        ctx = sf.ctx
+        cfg = ctx.cfg
+        width = sf.width
+        rows = len(sf.lines)
+        if rows == 0:
+            raise ModelError("short frame %s has no accepted line" % sf.tag)
+        sht = np.stack(sf.lines)
+        lng, absent = self.long_frame(sf, rows, width)
+        mask = (1 << self.in_bits) - 1
+        lin_l = px.linearize(lng, cfg["BLACK_L"], cfg["PWL_L"], self.in_bits)
+        lin_s = px.linearize(sht, cfg["BLACK_S"], cfg["PWL_S"], self.in_bits)
+        lclip = (lng & mask) >= cfg["CLIP_L"]
+        merged = px.merge(lin_l, lin_s, lclip, absent, cfg)
+
+        stats = px.frame_stats(merged, cfg)
+        if self.lock:
+            self.irq_status |= regs.IRQ_STAT_OVERRUN
+            self.err_cnt[6] = min(self.err_cnt[6] + 1, 0xFFFF)
+        else:
+            self.bank = stats
+            self.stat_valid = True
+            self.stat_err = int(ctx.err != 0)
+            self.irq_status |= regs.IRQ_STAT_READY
+            self.published.append(sf.tag)
+
+        filtered, bypass = self.temporal(sf, merged, rows)
+
+        if cfg["SNR_EN"]:
+            code = px.compress(filtered, cfg["comp"])
+            out = px.expand(px.snr_codes(code, cfg), cfg["comp"])
+        else:
+            out = filtered
+
+        if ctx.err & ~ctx.late:
+            err = "1"
+        elif ctx.err:
+            err = "x"
+        else:
+            err = "0"
+        of = OutFrame(sf.tag, ctx, out, err)
+        of.stats = stats
+        of.stat_lock = self.lock
+        of.merged = merged
+        of.bypass = bypass
+        ctx.output = of
+        self.outputs.append(of)
+        self.prev_out = of
+        self.frame_count = (self.frame_count + 1) & 0xFFFF
+        self.frame_status = ctx.err
+        self.irq_status |= regs.IRQ_FRAME_DONE
+
+    # TEMPORAL FILTER
+    def temporal(self, sf, merged, rows):
+        ctx = sf.ctx
+        cfg = ctx.cfg
+        width = sf.width
+        height = sf.height
+        if not cfg["TNR_EN"]:
+            for b in self.bufs:
+                b.written = False
+            self.last_written = None
+            return merged, None
+        wb = 0 if self.last_written is None else 1 - self.last_written
+        rb = 1 - wb
+        rbuf = self.bufs[rb]
+        prev_bad = self.prev_out is not None and self.prev_out.ctx.err != 0
+        bypass = (not rbuf.written or prev_bad or rbuf.width != width
+                  or rbuf.height != height or rbuf.base != cfg["ref_base"][rb])
+        faults = self.mem_faults.get(sf.tag, [])
+        if bypass:
+            y = merged
+        else:
+            codes, ys, xs = px.ref_gather(rbuf.codes, width, height, cfg["DXs"], cfg["DYs"])
+            codes = codes[:rows]
+            ys = ys[:rows]
+            y = px.tnr_pixels(merged, codes, rbuf.comp, cfg)
+            raw = np.zeros((rows, width), bool)
+            for r in range(rows):
+                if int(ys[r]) in rbuf.fail_rows:
+                    raw[r] = True
+            bursts = ref_read_bursts(width, cfg["DXs"])
+            lo = xs * REF_BITS
+            hi = lo + REF_BITS - 1
+            for kind, row, index in faults:
+                if kind != "ref_r" or row >= rows:
+                    continue
+                b = bursts[index]
+                hit = (lo <= BURST_BITS * b + BURST_BITS - 1) & (hi >= BURST_BITS * b)
+                beat_hit = hit[0::2] | hit[1::2]
+                raw[row] |= np.repeat(beat_hit, 2)
+            if raw.any():
+                ctx.record("REF_ERR")
+                y = np.where(raw, merged, y)
+        code = px.compress(y, cfg["comp"])
+        wbuf = self.bufs[wb]
+        wbuf.written = True
+        wbuf.width = width
+        wbuf.height = height
+        wbuf.base = cfg["ref_base"][wb]
+        wbuf.comp = cfg["comp"]
+        full = np.zeros((height, width), np.int64)
+        full[:rows] = code[:height]
+        wbuf.codes = full
+        wbuf.fail_rows = {row for kind, row, _ in faults if kind == "ref_w"}
+        if wbuf.fail_rows:
+            ctx.record("REF_ERR", late=True)
+        self.last_written = wb
+        return y, bypass
+
+
+def ref_read_bursts(width, dx):
+    """Bursts of one reference row that an output row reads, in address order."""
+    xs = px.cl(np.arange(width) + dx, width)
+    lo = xs * REF_BITS // BURST_BITS
+    hi = (xs * REF_BITS + REF_BITS - 1) // BURST_BITS
+    return sorted(set(lo.tolist()) | set(hi.tolist()))
+
+
+def ring_bursts(width, in_bits):
+    return -(-width * in_bits // BURST_BITS)
+
+
+def ref_pitch(width):
+    return -(-width * REF_BITS // BURST_BITS)

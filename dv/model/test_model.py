@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import inu_float as fl  # noqa: E402
+import inu_model as im  # noqa: E402
+import inu_pixel as px  # noqa: E402
+import inu_regs as regs  # noqa: E402
+
+RESET_COMP = (4096, 256, 16, 4096)
+
+
+def cfg_with(**kw):
+    cfg = regs.derived(regs.Fields(3840, 12).reset())
+    cfg.update(kw)
+    return cfg
+
+
+def test_lq():
+    assert px.lq(0) == 0
+    assert px.lq(1) == 0
+    assert px.lq(2) == 16
+    assert px.lq(3) == 25  # e 1, m 16, LTAB 9
+    assert px.lq(1000) == 159  # e 9, m 30, LTAB 15
+    assert px.lq((1 << 20) - 1) == 320  # e 19, m 31, LTAB 16
+    assert px.lq(5272) == 198  # e 12, m 9, LTAB 6
+    assert px.lq(73) == 99  # e 6, m 4, LTAB 3
+    v = np.arange(1, 1 << 16)
+    assert np.all(np.abs(px.lq(v) - 16 * np.log2(v)) <= 1.25)  # 5-bit mantissa and rounding
+
+
+def test_isqrt_log2():
+    v = np.array([0, 1, 2, 3, 4, 15, 16, 17, (1 << 30) - 1, 1 << 30, (1 << 40) + 5])
+    assert list(px.isqrt(v)) == [0, 1, 1, 1, 2, 3, 4, 4, 32767, 32768, 1 << 20]
+    assert list(px.floor_log2([1, 2, 3, 4, 1023, 1024, (1 << 40) - 1])) == [0, 1, 1, 2, 9, 10, 39]
+
+
+def test_pwl():
+    knots = [min(2048 * k, 65535) for k in range(33)]
+    assert px.linearize(100, 0, knots, 12) == 1600
+    assert px.linearize(4095, 0, knots, 12) == 65519  # last knot is 65535, not 65536
+    assert px.linearize(4095, 0, knots, 10) == 65471
+    assert px.linearize(100, 64, knots, 12) == 576  # black level first
+    assert px.linearize(10, 64, knots, 12) == 0
+    falling = [1000, 500] + [0] * 31
+    # 1000 + floor((-500 * 64 + 64) / 128) = 1000 - 250
+    assert px.linearize(64, 0, falling, 12) == 750
+    # only the low IN_BITS of the field count
+    assert px.linearize(0x1000 | 100, 0, knots, 12) == 1600
+
+
+def test_compander():
+    assert px.compress(0, RESET_COMP) == 0
+    assert px.compress(100, RESET_COMP) == 27  # isqrt(1856) = 43, less 16
+    assert px.expand(27, RESET_COMP) == 102  # (1849 + 43 - 256) * 4096 / 65536
+    assert px.compress((1 << 20) - 1, RESET_COMP) == 4080
+    assert px.expand(4095, RESET_COMP) == (1 << 20) - 1
+    comp = px.comp_settings(32.0, 1024.0, 0.5)
+    assert comp == {"COMP_G": 128, "COMP_O": 16, "COMP_C0": 4, "COMP_GINV": 131072}
+    c = (comp["COMP_G"], comp["COMP_O"], comp["COMP_C0"], comp["COMP_GINV"])
+    x = np.arange(0, 1 << 20, 97)
+    err = px.expand(px.compress(x, c), c) - x
+    sigma = np.sqrt(32.0 * x + 1024.0)
+    # a code step is half a sigma, so the round trip stays within a quarter sigma plus rounding
+    assert np.all(np.abs(err) <= 0.25 * sigma + 2)
+    codes = np.arange(4096)
+    assert np.all(px.compress(px.expand(codes, c), c)[: px.compress((1 << 20) - 1, c)] == codes[: px.compress((1 << 20) - 1, c)])
+
+
+def test_recip():
+    assert px.RECIP[0] == 8192
+    assert px.RECIP[1] == 8160
+    assert px.RECIP[252] == 4128
+    assert px.RECIP[256] == 4096
+    assert all(px.RECIP[j] == px.recip_table_entry(j) for j in range(257))
+    assert px.snr_mean(254 * 1000, 254, 7) == 1000
+    assert px.snr_mean(254 * 4095, 254, 7) == 4095
+    assert px.snr_mean(0, 0, 77) == 77
+    # two equal taps of 100 and 200 average to 150
+    assert px.snr_mean(127 * 100 + 127 * 200, 254, 0) == 150
+
+
+def test_clamp_rules():
+    assert list(px.cl([-1, -2, -63, -64, 0, 63, 64, 65, 130, 127], 64)) == [1, 0, 1, 0, 0, 63, 62, 63, 62, 63]
+    # odd count: keep the parity of the coordinate
+    assert list(px.cl([7, 8, 9], 7)) == [5, 6, 5]
+    assert px.scale_select(100, 50, 16, 256, 512) == 306
+    assert px.scale_select(10, 50, 16, 256, 512) == 256
+    assert px.scale_select(4095, 0, 255, 256, 512) == 512
+
+
+def test_merge():
+    cfg = cfg_with(RATIO=1024, RATIO_SQ=4096)
+    one = lambda v: np.array([[v]], np.int64)  # noqa: E731
+    no = np.zeros((1, 1), bool)
+    assert px.merge(one(1000), one(300), no, no, cfg)[0, 0] == 1000
+    # above the knee: weight 256 - (1600 >> 4) = 156, Ss = 1200
+    m = px.merge(one(49152 + 1600), one(300), no, no, cfg)[0, 0]
+    assert m == (50752 * 156 + 1200 * 100 + 128) >> 8
+    assert px.merge(one(1000), one(300), no, ~no, cfg)[0, 0] == 1200  # absent long
+    assert px.merge(one(65535), one(65535), ~no, no, cfg)[0, 0] == 262140  # both clipped: scaled short
+    # ghost metric: one sigma gives 128, no difference gives 0
+    assert px.ghost_metric(one(1000), one(250), one(1000), no, cfg)[0, 0] == 0
+    assert px.ghost_metric(one(1000), one(250), one(1073), no, cfg)[0, 0] == 128
+    assert px.ghost_metric(one(1000), one(250), one(1000), ~no, cfg)[0, 0] == 255
+    metric = np.full((4, 8), 128, np.int64)
+    lut = list(range(0, 256, 16))
+    assert np.all(px.ghost_weight(metric, lut) == lut[((768 * 43) >> 8) >> 4])
+
+
+def test_tnr_blend():
+    cfg = cfg_with(BLEND_LUT=[64] * 16)
+    # identity-like reference: stored code of 200 under the reset compander
+    code = px.compress(np.array([[200]]), RESET_COMP)
+    r = px.expand(code, RESET_COMP)[0, 0]
+    y = px.tnr_pixels(np.array([[100]]), code, RESET_COMP, cfg)[0, 0]
+    assert y == r + ((64 * (100 - r) + 128) >> 8)
+    cfg = cfg_with(BLEND_LUT=[256] * 16)
+    x = np.array([[12345, 7]])
+    assert np.all(px.tnr_pixels(x, px.compress(x // 2, RESET_COMP), RESET_COMP, cfg) == x)
+
+
+def test_stats():
+    cfg = cfg_with(ZONE_W=16, ZONE_H=4, HIST_OFFSET=0, GREEN_ODD=0)
+    frame = np.full((8, 64), 1000, np.int64)
+    frame[:, 1::2] = 5  # non-green columns of even rows
+    frame[1::2, 0::2] = 5
+    frame[1::2, 1::2] = 1000
+    st = px.frame_stats(frame, cfg)
+    assert st["hist"][159] == 8 * 32 and st["hist"].sum() == 8 * 32
+    assert st["zone_avg"][0] == 1000 and st["zone_count"][0] == 4 * 8
+    assert st["zone_count"][3] == 32 and st["zone_count"][16] == 32 and st["zone_count"][4] == 0
+
+
+def test_pairing():
+    m = im.Model(3840, 12, 64)
+    f = m.fields
+    values = f.reset()
+    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": 1}))
+    for addr in f.addrs_of(["WIDTH", "STAGGER"]):
+        m.apb_write(addr, f.word(values, addr))
+    m.apb_write(regs.ADDR["CTRL"], 3)
+
+    def line(dest, sof, value):
+        for k in range(32):
+            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), 0)
+
+    # long leads by two lines at the short start of frame
+    for y in range(2):
+        line(im.LONG, y == 0, 100)
+    for y in range(8):
+        line(im.SHORT, y == 0, 25)
+        if y + 2 < 8:
+            line(im.LONG, False, 100)
+    assert len(m.outputs) == 1 and m.outputs[0].err == "0"
+    # a short frame with no long frame in progress is joined as absent
+    for y in range(8):
+        line(im.SHORT, y == 0, 25)
+    assert len(m.outputs) == 2 and m.outputs[1].err == "1"
+    assert m.err_cnt[regs.ERR_BIT["MISSING"]] == 1
+    assert np.all(m.outputs[1].data == (25 * 16 * 256 + 128) >> 8)
+
+
+def test_float_model():
+    comp = (128, 16, 4, 131072)
+    x = np.linspace(0, (1 << 20) - 1, 1000)
+    assert np.allclose(fl.expand(fl.compress(x, comp), comp), x, rtol=1e-9, atol=1e-6)
+
+
+def main():
+    tests = [v for k, v in sorted(globals().items()) if k.startswith("test_")]
+    for t in tests:
+        t()
+        print("pass", t.__name__)
+    print("all %d model self-tests passed" % len(tests))
+
+
+if __name__ == "__main__":
+    main()
