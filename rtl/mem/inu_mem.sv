@@ -203,6 +203,7 @@ module inu_mem
   logic aw_fire;
   logic order_full;
   logic unused_order_full;
+  logic [$clog2(OrderDepth+1)-1:0] order_level;
 
   assign aw_fire = aw_valid_q && m_axi_awready_i;
   assign aw_pick = pick_second(wr_req_valid_i, wr_req_i, aw_last_second_q);
@@ -249,7 +250,6 @@ module inu_mem
   logic order_empty;
   logic order_head;
   logic order_pop;
-  logic [$clog2(OrderDepth+1)-1:0] order_level;
   logic w_valid_q;
   logic w_last_q;
   logic [AxiDataW-1:0] w_data_q;
