@@ -1,0 +1,381 @@
+#!/usr/bin/env python3
+"""Builds and runs the top-level cases, the unit testbenches and the model self-test."""
+import argparse
+import concurrent.futures
+import fnmatch
+import glob
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+BUILD = os.path.join(ROOT, "build", "tb")
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+UNITS = os.path.join(ROOT, "dv", "unit")
+MODEL = os.path.join(ROOT, "dv", "model")
+KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
+DEFAULTS = {"MAX_WIDTH": 3840, "IN_BITS": 12, "MAX_STAGGER": 64}
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal"]
+
+print_lock = threading.Lock()
+
+
+class Result:
+    def __init__(self, name, ok, seconds, reason="", log=""):
+        self.name, self.ok, self.seconds, self.reason, self.log = name, ok, seconds, reason, log
+
+
+def run(cmd, cwd, log, timeout, env=None):
+    """Runs a command, appends its output to log, returns (exit code or None on timeout, text)."""
+    start = time.time()
+    try:
+        p = subprocess.run(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                           text=True, errors="replace", timeout=timeout, env=env)
+        code, text = p.returncode, p.stdout
+    except subprocess.TimeoutExpired as e:
+        out = e.stdout or b""
+        code, text = None, out.decode(errors="replace") if isinstance(out, bytes) else out
+    except OSError as e:
+        code, text = 127, f"cannot run {cmd[0]}: {e}\n"
+    with open(log, "a") as f:
+        f.write(f"$ {' '.join(cmd)}   (in {cwd}, {time.time() - start:.1f} s)\n{text}\n")
+    return code, text
+
+
+def first_error(text):
+    for line in text.splitlines():
+        if line.startswith("%Error") or line.startswith("Traceback") or "Error:" in line:
+            return line.strip()[:200]
+    lines = [l for l in text.splitlines() if l.strip()]
+    return lines[-1].strip()[:200] if lines else "no output"
+
+
+# BUILD PARAMETERS OF A CASE
+def case_params(case):
+    params = dict(DEFAULTS)
+    for key in ("build", "params", "parameters"):
+        if isinstance(case.get(key), dict):
+            for k, v in case[key].items():
+                if k.upper() in params:
+                    params[k.upper()] = int(v)
+    for k in list(params):
+        for variant in (k, k.lower()):
+            if variant in case and not isinstance(case[variant], (dict, list)):
+                params[k] = int(case[variant])
+    return params
+
+
+def param_tag(params, coverage):
+    tag = f"w{params['MAX_WIDTH']}_b{params['IN_BITS']}_s{params['MAX_STAGGER']}"
+    return tag + ("_cov" if coverage else "")
+
+
+def rtl_sources():
+    flist = os.path.join(ROOT, "rtl", "inu.f")
+    if os.path.exists(flist):
+        return ["-f", "rtl/inu.f"]
+    files = sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True))
+    pkg = os.path.join(ROOT, "rtl", "common", "inu_pkg.sv")
+    files = [pkg] + [f for f in files if f != pkg]
+    return ["+incdir+rtl/common"] + [os.path.relpath(f, ROOT) for f in files]
+
+
+def build_top(params, coverage, threads, timeout):
+    tag = param_tag(params, coverage)
+    mdir = os.path.join(BUILD, tag)
+    os.makedirs(mdir, exist_ok=True)
+    log = os.path.join(mdir, "build.log")
+    open(log, "w").close()
+    cmd = VERILATOR + ["-j", str(threads), "--top-module", "tb_top", "--Mdir", mdir, "-o", "Vtb_top"]
+    cmd += [f"-G{k}={v}" for k, v in params.items()]
+    if coverage:
+        cmd += ["--coverage"]
+    cmd += rtl_sources() + ["-f", "dv/tb/tb.f"]
+    start = time.time()
+    code, text = run(cmd, ROOT, log, timeout)
+    binary = os.path.join(mdir, "Vtb_top")
+    ok = code == 0 and os.path.exists(binary)
+    reason = "" if ok else ("build timed out" if code is None else "build error: " + first_error(text))
+    with print_lock:
+        print(f"{'BUILT' if ok else 'BUILD FAILED'} {tag} {time.time() - start:.1f}s"
+              + ("" if ok else f": {reason} (log {os.path.relpath(log, ROOT)})"), flush=True)
+    return ok, binary, reason
+
+
+# ONE TOP-LEVEL CASE
+def run_case(name, path, case, binary, build_reason, coverage, timeout):
+    start = time.time()
+    out = os.path.join(BUILD, "run", name)
+    os.makedirs(out, exist_ok=True)
+    for stale in ("stim.txt", "expect.txt", "out.txt", "sim.log", "coverage.dat", "run.log"):
+        if os.path.exists(os.path.join(out, stale)):
+            os.remove(os.path.join(out, stale))
+    log = os.path.join(out, "run.log")
+    open(log, "w").close()
+
+    def fail(reason):
+        return Result(name, False, time.time() - start, reason, log)
+
+    if binary is None:
+        return fail(build_reason)
+
+    gen = os.path.join(MODEL, "gen_case.py")
+    if not os.path.exists(gen):
+        return fail("missing dv/model/gen_case.py")
+    code, text = run([sys.executable, gen, path, out], ROOT, log, timeout)
+    if code != 0:
+        return fail("gen_case " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
+    for need in ("stim.txt", "expect.txt"):
+        if not os.path.exists(os.path.join(out, need)):
+            return fail(f"gen_case wrote no {need}")
+
+    seed = case.get("tb_seed", case.get("seed", 1))
+    cmd = [binary, f"+case_dir={out}", f"+seed={int(seed)}", "+verilator+quiet"]
+    if "max_cycles" in case:
+        cmd.append(f"+max_cycles={int(case['max_cycles'])}")
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{os.path.join(out, 'coverage.dat')}")
+    code, text = run(cmd, out, log, int(case.get("timeout_s", timeout)))
+    with open(os.path.join(out, "sim.log"), "w") as f:
+        f.write(text)
+    verdicts = [l for l in text.splitlines() if l.startswith("TEST PASSED") or l.startswith("TEST FAILED")]
+    if code is None:
+        return fail(f"simulation timed out after {int(case.get('timeout_s', timeout))} s")
+    if not verdicts:
+        return fail(f"no verdict (exit {code}): {first_error(text)}")
+    if verdicts[-1] != "TEST PASSED" or code != 0 or any(v.startswith("TEST FAILED") for v in verdicts):
+        bad = [v for v in verdicts if v.startswith("TEST FAILED")]
+        return fail((bad[0] if bad else f"exit {code}").replace("TEST FAILED: ", ""))
+
+    kind = case.get("measure")
+    if isinstance(kind, dict):
+        kind = kind.get("kind", "measure")
+    if kind:
+        meas = os.path.join(MODEL, "measure.py")
+        if not os.path.exists(meas):
+            return fail("missing dv/model/measure.py")
+        code, text = run([sys.executable, meas, path, out], ROOT, log, timeout)
+        if code != 0:
+            return fail(f"measure {kind} " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
+        lines = [l for l in text.splitlines() if l.strip()]
+        return Result(name, True, time.time() - start, f"{kind}: {lines[-1].strip()}" if lines else kind, log)
+    return Result(name, True, time.time() - start, "", log)
+
+
+# ONE UNIT TESTBENCH
+def unit_benches(unit):
+    """(test name, testbench file, file list) of every tb_*.sv in a unit folder."""
+    src = os.path.join(UNITS, unit)
+    benches = []
+    for tb in sorted(glob.glob(os.path.join(src, "tb_*.sv"))):
+        top = os.path.splitext(os.path.basename(tb))[0]
+        stem = top[3:]
+        short = stem[4:] if stem.startswith("inu_") else stem
+        flist = None
+        for cand in (f"files_{stem}.f", f"files_{short}.f", "files.f"):
+            if os.path.exists(os.path.join(src, cand)):
+                flist = cand
+                break
+        name = f"unit/{unit}" if short == unit else f"unit/{unit}/{short}"
+        benches.append((name, top, flist))
+    if not benches and os.listdir(src):
+        benches.append((f"unit/{unit}", f"tb_{unit}", None))
+    return benches
+
+
+def run_unit(unit, name, top, flist, timeout):
+    start = time.time()
+    src = os.path.join(UNITS, unit)
+    rel = os.path.relpath(src, ROOT)
+    out = os.path.join(BUILD, "unit", name[len("unit/"):].replace("/", "_"))
+    shutil.rmtree(out, ignore_errors=True)
+    os.makedirs(out)
+    log = os.path.join(out, "run.log")
+    open(log, "w").close()
+
+    def fail(reason):
+        return Result(name, False, time.time() - start, reason, log)
+
+    if not os.path.exists(os.path.join(src, top + ".sv")):
+        return fail(f"missing {rel}/{top}.sv")
+    if flist is None:
+        return fail(f"missing {rel}/files.f")
+    pre = os.path.join(src, "pre.py")
+    if os.path.exists(pre):
+        code, text = run([sys.executable, pre, out], ROOT, log, timeout)
+        if code != 0:
+            return fail("pre.py " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
+    # file lists name their files from the top of the work tree
+    cmd = VERILATOR + ["-j", "2", "-f", f"{rel}/{flist}", f"{rel}/{top}.sv", "--top-module", top,
+                       "--Mdir", out, "-o", f"V{top}"]
+    code, text = run(cmd, ROOT, log, timeout)
+    binary = os.path.join(out, f"V{top}")
+    if code != 0 or not os.path.exists(binary):
+        return fail("build " + ("timed out" if code is None else f"error: {first_error(text)}"))
+    code, text = run([binary, "+verilator+quiet"], out, log, timeout)
+    if code is None:
+        return fail("simulation timed out")
+    lines = text.splitlines()
+    if any(l.startswith("TEST FAILED") for l in lines):
+        return fail(next(l for l in lines if l.startswith("TEST FAILED")).replace("TEST FAILED: ", ""))
+    if code != 0:
+        return fail(f"exit {code}: {first_error(text)}")
+    if not any(l.startswith("TEST PASSED") for l in lines):
+        return fail("no TEST PASSED line")
+    return Result(name, True, time.time() - start, "", log)
+
+
+def run_model_test(timeout):
+    name = "model/test_model"
+    start = time.time()
+    out = os.path.join(BUILD, "model")
+    os.makedirs(out, exist_ok=True)
+    log = os.path.join(out, "run.log")
+    open(log, "w").close()
+    code, text = run([sys.executable, os.path.join(MODEL, "test_model.py")], ROOT, log, timeout)
+    if code != 0:
+        reason = "timed out" if code is None else f"exit {code}: {first_error(text)}"
+        return Result(name, False, time.time() - start, reason, log)
+    return Result(name, True, time.time() - start, "", log)
+
+
+def load_known():
+    known = {}
+    if os.path.exists(KNOWN):
+        for line in open(KNOWN):
+            line = line.strip()
+            if line and not line.startswith("#"):
+                parts = line.split(None, 1)
+                known[parts[0]] = parts[1] if len(parts) > 1 else ""
+    return known
+
+
+def selected(name, pattern):
+    if not pattern:
+        return True
+    if any(ch in pattern for ch in "*?["):
+        return fnmatch.fnmatch(name, pattern)
+    return pattern in name
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__)
+    ap.add_argument("--filter", default="", help="substring or glob of test names")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--coverage", action="store_true", help="build with coverage and merge the results")
+    ap.add_argument("--timeout", type=int, default=1800, help="seconds for one build or one run")
+    args = ap.parse_args()
+    jobs = max(1, args.jobs)
+    os.makedirs(BUILD, exist_ok=True)
+    results = []
+    bad_cases = []
+
+    # top-level cases
+    cases = []
+    for path in sorted(glob.glob(os.path.join(CASES, "*.json"))):
+        name = os.path.splitext(os.path.basename(path))[0]
+        if not selected(name, args.filter):
+            continue
+        try:
+            with open(path) as f:
+                case = json.load(f)
+            if not isinstance(case, dict):
+                raise ValueError("not an object")
+            cases.append((name, path, case, case_params(case)))
+        except (OSError, ValueError) as e:
+            bad_cases.append(Result(name, False, 0.0, f"case file not readable: {e}"))
+
+    units = []
+    if os.path.isdir(UNITS):
+        for u in sorted(os.listdir(UNITS)):
+            if os.path.isdir(os.path.join(UNITS, u)):
+                units += [(u,) + b for b in unit_benches(u) if selected(b[0], args.filter)]
+    model_test = os.path.exists(os.path.join(MODEL, "test_model.py")) and selected("model/test_model", args.filter)
+
+    builds = {}
+    for _, _, _, params in cases:
+        builds[tuple(sorted(params.items()))] = params
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        # builds of the top first; units and the model test start beside them
+        threads = max(1, jobs // max(1, len(builds)))
+        build_futs = {key: pool.submit(build_top, p, args.coverage, threads, args.timeout)
+                      for key, p in builds.items()}
+        other = [pool.submit(run_unit, *u, args.timeout) for u in units]
+        if model_test:
+            other.append(pool.submit(run_model_test, args.timeout))
+        built = {key: fut.result() for key, fut in build_futs.items()}
+
+        case_futs = []
+        for name, path, case, params in cases:
+            ok, binary, reason = built[tuple(sorted(params.items()))]
+            case_futs.append(pool.submit(run_case, name, path, case, binary if ok else None, reason,
+                                         args.coverage, args.timeout))
+        futures = other + case_futs
+        results.extend(bad_cases)
+        for r in bad_cases:
+            report(r, {})
+        known = load_known()
+        for fut in concurrent.futures.as_completed(futures):
+            r = fut.result()
+            results.append(r)
+            report(r, known)
+
+    known = load_known()
+    passed = sum(1 for r in results if r.ok)
+    xfail = [r for r in results if not r.ok and r.name in known]
+    failed = [r for r in results if not r.ok and r.name not in known]
+
+    if args.coverage:
+        merge_coverage()
+
+    if not results:
+        print("no test found")
+    if xfail:
+        print(f"{len(xfail)} expected failures (known issues): {', '.join(r.name for r in xfail)}")
+    if failed:
+        print("failed: " + ", ".join(r.name for r in failed))
+    print(f"{passed} passed, {len(failed)} failed")
+    sys.exit(0 if results and not failed else 1)
+
+
+def report(r, known):
+    if r.ok:
+        tag = "PASS"
+    elif r.name in known:
+        tag = "XFAIL"
+    else:
+        tag = "FAIL"
+    text = f"{tag} {r.name} {r.seconds:.1f}s"
+    if r.reason:
+        text += f": {r.reason}"
+    if not r.ok and r.log:
+        text += f" (log {os.path.relpath(r.log, ROOT)})"
+    with print_lock:
+        print(text, flush=True)
+
+
+def merge_coverage():
+    files = sorted(glob.glob(os.path.join(BUILD, "run", "*", "coverage.dat")))
+    if not files:
+        print("coverage: no coverage data written")
+        return
+    merged = os.path.join(BUILD, "coverage.dat")
+    subprocess.run(["verilator_coverage", "--write", merged] + files, cwd=ROOT)
+    p = subprocess.run(["verilator_coverage", "--annotate", os.path.join(BUILD, "coverage_annotated"), merged],
+                       cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    summary = [l for l in p.stdout.splitlines() if re.match(r"\s*(line|branch|toggle|expr)\s*:", l)]
+    print(f"coverage: {len(files)} runs merged into {os.path.relpath(merged, ROOT)} (testbench included)")
+    for line in summary:
+        print("coverage: " + " ".join(line.split()))
+    if not summary:
+        print("coverage: no summary from verilator_coverage")
+
+
+if __name__ == "__main__":
+    main()
