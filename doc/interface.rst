@@ -138,7 +138,7 @@ Every beat holds two horizontally adjacent pixels of one exposure. Lines are eve
 
 The long exposure must lead. Long line n+S must start before short line n starts, where S is the committed ``STAGGER`` of the frame (0 to ``MAX_STAGGER``), and ``STAGGER`` + 2 must be less than ``HEIGHT``. At a short start of frame the long frame in progress must have received between S and S + 2 lines. A long line that arrives later than its short line is tolerated as long as the short FIFO can hold the short beats that wait for it (``MAX_WIDTH`` beats less the output backlog).
 
-No horizontal blanking is needed. The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
+No horizontal blanking is needed. Long starts of frame must be at least 1,300 cycles apart (see Configuration and shadowing). The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
 
 The output may be stalled. Beats that wait for the output are held in the short FIFO, which holds ``MAX_WIDTH`` beats. Legal traffic needs at most about 1,100 beats for the memory round trip at stagger 0 and up to ``MAX_WIDTH``/2 beats for the spatial filter's flush at the end of a frame. The output may therefore hold ``m_axis_tready_i`` low for up to 512 cycles at a time, provided that over every input line period it takes beats at least as fast as short beats arrive. A longer stall overflows the short FIFO, with the outcome given under Errors.
 
@@ -156,7 +156,7 @@ Firmware writes the pending set and then sets ``CTRL.APPLY``. At the next long-e
 
 A short start of frame that finds no long partner takes a new context, copied from the committed set after any pending ``APPLY`` has been taken.
 
-A context is freed when the frame's end of frame has been taken at the output and all its reference writes have received their write responses. A long frame that is released without a short partner frees its context at once. A start of frame that finds no free context drops its frame. Three contexts cover every legal traffic pattern, because a context is held for at most the frame's own period plus two output lines and the memory round trip.
+A context is freed when the frame's end of frame has been taken at the output and all its reference writes have received their write responses. A long frame that is released without a short partner frees its context at once. A start of frame that finds no free context drops its frame. A context is held for the frame's own period plus the stagger, two output lines and up to three memory round trips (ring write to read, the first reference read, the last reference write response), which is about 2,600 cycles beyond the frame's period at 1 µs of latency. Three contexts therefore cover every frame period of at least 1,300 cycles from one long start of frame to the next. Full-size frames are thousands of times longer, and only small test frames need vertical blanking to meet it.
 
 Registers marked shadowed in the map belong to the pending set. Reads of them return the pending value. Registers not shadowed take effect at once.
 

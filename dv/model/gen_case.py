@@ -16,6 +16,8 @@ import scenes  # noqa: E402
 LONG, SHORT = im.LONG, im.SHORT
 POLL_TIMEOUT = 400000
 SETTLE = 4000
+# Shortest period between long starts of frame that three contexts cover at 1 us latency
+MIN_FRAME_PERIOD = 1300
 
 # Settings every case starts from, unless it overrides them
 BASE_SETTINGS = {
@@ -177,6 +179,8 @@ class Builder:
         line_cycles = int(tm.get("line_cycles", 0))
         gap_pct = float(tm.get("gap_pct", 0))
         lead_extra = tm.get("lead_extra", 0)
+        min_period = int(tm.get("min_period", MIN_FRAME_PERIOD))
+        last_long_sof = None
 
         # SETUP
         mem = self.case.get("memory", {})
@@ -274,6 +278,8 @@ class Builder:
                     self.idle(SETTLE)
                     self.ctrl_write(0)
                 self.idle(vblank)
+                if last_long_sof is not None:
+                    self.idle(last_long_sof + min_period - self.cycle)
                 for fault in fr.get("faults", []):
                     if fault["kind"] == "ring_werr":
                         self.idle(SETTLE)
@@ -298,6 +304,8 @@ class Builder:
                     slot_types = set()
                 slot_types.add(dest)
             self.idle(hblank + (int(self.rng.integers(0, jitter + 1)) if jitter else 0))
+            if n == 0 and dest == LONG:
+                last_long_sof = self.cycle
 
             # beats
             for k in range(len(beats)):
