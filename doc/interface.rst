@@ -165,7 +165,7 @@ A write to a pending register in the same cycle as a commit lands in the pending
 Register map
 ------------
 
-Addresses are byte offsets. Unlisted addresses return ``PSLVERR`` with read data 0, and a write there changes nothing. Writes honour ``pstrb_i``. Reserved bits read 0.
+Addresses are byte offsets. Unlisted addresses return ``PSLVERR`` with read data 0, and a write there changes nothing. Writes honour ``pstrb_i``. Reserved bits read 0. A write to a read-only register is ignored without ``PSLVERR``. The clearing write of ``SFIFO_PEAK`` and ``ERR_CNT`` clears even with ``pstrb_i`` all low. A register read takes one wait state and a register write none.
 
 .. list-table::
    :header-rows: 1
@@ -463,7 +463,7 @@ Writing a field outside its stated range gives undefined pixels but never a hang
 Statistics window
 -----------------
 
-``HIST`` and ``ZONE_AVG`` read the published bank. A histogram read completes with one wait state. A zone average read divides the zone's sum by its count when it is read, and ``pready_o`` stays low for up to 48 cycles while it does. Before any bank is published both windows read 0.
+``HIST`` and ``ZONE_AVG`` read the published bank. A histogram read completes with one wait state, or with up to seven in the six cycles after a publish, while the published frame's last updates land. A zone average read divides the zone's sum by its count when it is read, and ``pready_o`` stays low for up to 48 cycles while it does. Before any bank is published both windows read 0. The statistics count only beats from a start of frame to its end of frame.
 
 A frame's statistics are published in the cycle its end of frame leaves the merge, together with its error flag in ``STATUS.STAT_ERR``, and ``IRQ_STATUS.STAT_READY`` is set. If ``CTRL.STAT_LOCK`` is set at that moment, the frame's statistics are discarded, the published bank stays as it is, ``IRQ_STATUS.STAT_OVERRUN`` is set and ``ERR_CNT[6]`` counts. An APB read samples the published bank in the first cycle of its access phase, so a read in the publish cycle returns the bank published before.
 
@@ -558,6 +558,12 @@ Requests that meet
      - The bit stays set.
    * - Error counter write in the cycle of an increment
      - The counter clears and the increment is lost.
+   * - ``SFIFO_PEAK`` write in the cycle of a new peak
+     - The register clears.
+   * - Context allocation when no context is free
+     - Refused. A pending ``APPLY`` is not taken.
+   * - Error event for a context in the cycle it is allocated
+     - Lost. No unit can name a context before its allocation cycle has ended.
 
 Reset
 -----

@@ -1,0 +1,292 @@
+// Frame statistics of merged green: log histogram and zone averages, double-buffered.
+module inu_stat
+  import inu_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  inu_ctx_arr_t             ctx_cfg_i,
+    input  inu_err_t      [CtxN-1:0] ctx_err_i,
+    input  logic                     tap_valid_i,
+    input  inu_pix_beat_t            tap_i,
+    input  logic                     lock_i,
+    output logic                     publish_o,
+    output logic                     overrun_o,
+    output logic                     bank_valid_o,
+    output logic                     bank_o,
+    output logic                     bank_err_o,
+    input  logic                     rd_req_i,
+    input  logic          [     8:0] rd_idx_i,
+    output logic                     rd_valid_o,
+    output logic          [    43:0] rd_sum_o,
+    output logic          [    23:0] rd_cnt_o
+);
+
+  `include "inu_assert.svh"
+
+  localparam int unsigned HistN = 256;
+  localparam int unsigned ZoneCols = 16;
+  localparam int unsigned ZoneRows = 9;
+  // Cycles from a tap beat to the last bank write it causes, so a read of a bank just
+  // published waits until the frame's last updates have landed.
+  localparam int unsigned TailCycles = 6;
+  localparam int unsigned TailW = $clog2(TailCycles + 1);
+
+  // FRAME TRACKING AND PUBLISH
+  logic accept;
+  logic open_q;
+  logic wr_bank_q;
+  logic pub_valid_q;
+  logic pub_bank_q;
+  logic pub_err_q;
+  logic frame_end;
+  logic [TailW-1:0] tail_q;
+
+  // Beats outside a frame are ignored, so a frame always starts with its start of frame.
+  assign accept = tap_valid_i && (tap_i.sof || open_q);
+  assign frame_end = accept && tap_i.eof;
+  assign publish_o = frame_end && !lock_i;
+  assign overrun_o = frame_end && lock_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      wr_bank_q <= 1'b0;
+      pub_valid_q <= 1'b0;
+      pub_bank_q <= 1'b0;
+      pub_err_q <= 1'b0;
+      tail_q <= '0;
+    end else begin
+      if (accept) begin
+        open_q <= !tap_i.eof;
+      end
+      if (publish_o) begin
+        pub_valid_q <= 1'b1;
+        pub_bank_q <= wr_bank_q;
+        pub_err_q <= (ctx_err_i[tap_i.ctx] != '0);
+        wr_bank_q <= !wr_bank_q;
+        tail_q <= TailW'(TailCycles);
+      end else if (tail_q != '0) begin
+        tail_q <= tail_q - 1'b1;
+      end
+    end
+  end
+
+  assign bank_valid_o = pub_valid_q;
+  assign bank_o = pub_bank_q;
+  assign bank_err_o = pub_err_q;
+
+  // BEAT REGISTER
+  logic b_valid_q;
+  inu_pix_beat_t b_beat_q;
+  logic b_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    b_beat_q <= tap_i;
+    b_bank_q <= wr_bank_q;
+  end
+
+  // GREEN PIXEL AND ZONE
+  // Zone column and row come from counters that step by the zone size, with no divider.
+  logic green_odd;
+  logic [8:0] hist_offset;
+  logic [11:0] zone_w;
+  logic [11:0] zone_h;
+  logic row_odd_q;
+  logic [11:0] col_pos_q;
+  logic [3:0] zone_col_q;
+  logic [11:0] row_pos_q;
+  logic [3:0] zone_row_q;
+  logic row_odd;
+  logic [11:0] col_pos;
+  logic [3:0] zone_col;
+  logic [11:0] row_pos;
+  logic [3:0] zone_row;
+  logic green_sel;
+  logic [PixW-1:0] green;
+  logic [7:0] zone;
+
+  assign green_odd = ctx_cfg_i[b_beat_q.ctx].green_odd;
+  assign hist_offset = ctx_cfg_i[b_beat_q.ctx].hist_offset;
+  assign zone_w = ctx_cfg_i[b_beat_q.ctx].zone_w;
+  assign zone_h = ctx_cfg_i[b_beat_q.ctx].zone_h;
+  assign row_odd = b_beat_q.sof ? 1'b0 : row_odd_q;
+  assign col_pos = b_beat_q.sof ? '0 : col_pos_q;
+  assign zone_col = b_beat_q.sof ? '0 : zone_col_q;
+  assign row_pos = b_beat_q.sof ? '0 : row_pos_q;
+  assign zone_row = b_beat_q.sof ? '0 : zone_row_q;
+  assign green_sel = green_odd ^ row_odd;
+  assign green = b_beat_q.pix[green_sel];
+  assign zone = {zone_row, zone_col};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_odd_q  <= 1'b0;
+      col_pos_q  <= '0;
+      zone_col_q <= '0;
+      row_pos_q  <= '0;
+      zone_row_q <= '0;
+    end else if (b_valid_q) begin
+      if (b_beat_q.eol) begin
+        row_odd_q  <= !row_odd;
+        col_pos_q  <= '0;
+        zone_col_q <= '0;
+        zone_row_q <= zone_row;
+        row_pos_q  <= row_pos + 1'b1;
+        if ((13'(row_pos) + 13'd1 >= 13'(zone_h)) && (zone_row < 4'(ZoneRows - 1))) begin
+          zone_row_q <= zone_row + 1'b1;
+          row_pos_q  <= '0;
+        end
+      end else begin
+        row_odd_q  <= row_odd;
+        row_pos_q  <= row_pos;
+        zone_row_q <= zone_row;
+        zone_col_q <= zone_col;
+        col_pos_q  <= col_pos + 12'd2;
+        if ((13'(col_pos) + 13'd2 >= 13'(zone_w)) && (zone_col < 4'(ZoneCols - 1))) begin
+          zone_col_q <= zone_col + 1'b1;
+          col_pos_q  <= '0;
+        end
+      end
+    end
+  end
+
+  // PIXEL REGISTER
+  logic p_valid_q;
+  logic [PixW-1:0] p_green_q;
+  logic [7:0] p_zone_q;
+  logic [8:0] p_offset_q;
+  logic p_sof_q;
+  logic p_eol_q;
+  logic p_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_valid_q <= 1'b0;
+    end else begin
+      p_valid_q <= b_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p_green_q  <= green;
+    p_zone_q   <= zone;
+    p_offset_q <= hist_offset;
+    p_sof_q    <= b_beat_q.sof;
+    p_eol_q    <= b_beat_q.eol || b_beat_q.eof;
+    p_bank_q   <= b_bank_q;
+  end
+
+  // READ PORT
+  // A read samples the published bank when it is requested and waits while that bank
+  // still receives its frame's last updates.
+  logic rd_pend_q;
+  logic [8:0] rd_idx_q;
+  logic rd_bank_q;
+  logic rd_zero_q;
+  logic rd_issue;
+  logic [8:0] rd_idx;
+  logic rd_bank;
+  logic rd_out_valid_q;
+  logic rd_out_zero_q;
+  logic rd_out_zone_q;
+  logic hist_issue;
+  logic zone_issue;
+
+  assign rd_issue = (rd_req_i || rd_pend_q) && (tail_q == '0);
+  assign rd_idx = rd_pend_q ? rd_idx_q : rd_idx_i;
+  assign rd_bank = rd_pend_q ? rd_bank_q : pub_bank_q;
+  assign hist_issue = rd_issue && !rd_idx[8] && !(rd_pend_q ? rd_zero_q : !pub_valid_q);
+  assign zone_issue = rd_issue && rd_idx[8] && !(rd_pend_q ? rd_zero_q : !pub_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pend_q <= 1'b0;
+      rd_idx_q <= '0;
+      rd_bank_q <= 1'b0;
+      rd_zero_q <= 1'b0;
+      rd_out_valid_q <= 1'b0;
+      rd_out_zero_q <= 1'b0;
+      rd_out_zone_q <= 1'b0;
+    end else begin
+      if (rd_req_i && !rd_issue) begin
+        rd_pend_q <= 1'b1;
+        rd_idx_q  <= rd_idx_i;
+        rd_bank_q <= pub_bank_q;
+        rd_zero_q <= !pub_valid_q;
+      end else if (rd_issue) begin
+        rd_pend_q <= 1'b0;
+      end
+      rd_out_valid_q <= rd_issue;
+      if (rd_issue) begin
+        rd_out_zero_q <= rd_pend_q ? rd_zero_q : !pub_valid_q;
+        rd_out_zone_q <= rd_idx[8];
+      end
+    end
+  end
+
+  // HISTOGRAM AND ZONES
+  logic [23:0] hist_cnt;
+  logic [43:0] zone_sum;
+  logic [23:0] zone_cnt;
+
+  inu_stat_hist u_hist (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (p_valid_q),
+      .in_green_i (p_green_q),
+      .in_offset_i(p_offset_q),
+      .in_bank_i  (p_bank_q),
+      .in_first_i (p_sof_q),
+      .rd_issue_i (hist_issue),
+      .rd_bank_i  (rd_bank),
+      .rd_idx_i   (rd_idx[7:0]),
+      .rd_cnt_o   (hist_cnt)
+  );
+
+  inu_stat_zone u_zone (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .in_valid_i(p_valid_q),
+      .in_green_i(p_green_q),
+      .in_zone_i (p_zone_q),
+      .in_sof_i  (p_sof_q),
+      .in_eol_i  (p_eol_q),
+      .in_bank_i (p_bank_q),
+      .rd_issue_i(zone_issue),
+      .rd_bank_i (rd_bank),
+      .rd_idx_i  (8'(rd_idx - 9'(HistN))),
+      .rd_sum_o  (zone_sum),
+      .rd_cnt_o  (zone_cnt)
+  );
+
+  always_comb begin
+    rd_valid_o = rd_out_valid_q;
+    rd_sum_o   = '0;
+    rd_cnt_o   = '0;
+    if (!rd_out_zero_q) begin
+      if (rd_out_zone_q) begin
+        rd_sum_o = zone_sum;
+        rd_cnt_o = zone_cnt;
+      end else begin
+        rd_cnt_o = hist_cnt;
+      end
+    end
+  end
+
+  `INU_ASSERT_KNOWN(tap_valid_known, tap_valid_i)
+  `INU_ASSERT(read_single, rd_req_i |-> !rd_pend_q)
+  `INU_ASSERT(read_range, rd_req_i |-> (rd_idx_i < 9'(HistN + ZoneCols * ZoneRows)))
+  `INU_ASSERT(tail_before_publish, publish_o |-> (tail_q == '0))
+  `INU_ASSERT(write_bank_unpublished, pub_valid_q |-> (wr_bank_q != pub_bank_q))
+  `INU_COVER(cover_read_in_publish, rd_req_i && publish_o)
+  `INU_COVER(cover_overrun, overrun_o)
+
+endmodule

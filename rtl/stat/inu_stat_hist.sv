@@ -1,0 +1,265 @@
+// Log histogram of merged green in two banks, one update a cycle.
+module inu_stat_hist
+  import inu_pkg::*;
+(
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    // one green pixel a beat
+    input  logic            in_valid_i,
+    input  logic [PixW-1:0] in_green_i,
+    input  logic [     8:0] in_offset_i,  // HIST_OFFSET, Q5.4
+    input  logic            in_bank_i,
+    input  logic            in_first_i,   // first beat of a frame
+    // read of the published bank
+    input  logic            rd_issue_i,
+    input  logic            rd_bank_i,
+    input  logic [     7:0] rd_idx_i,
+    output logic [    23:0] rd_cnt_o      // one cycle after rd_issue_i
+);
+
+  `include "inu_assert.svh"
+
+  localparam int unsigned BankN = 2;
+  localparam int unsigned BinN = 256;
+  localparam int unsigned BinW = 8;
+  localparam int unsigned CountW = 24;
+  localparam int unsigned ExpW = 5;
+  localparam int unsigned MantW = 5;
+  localparam int unsigned LqW = 10;  // 16 * 19 + 16 fits
+
+  // LEADING ONE
+  logic c_valid_q;
+  logic c_zero_q;
+  logic [PixW-1:0] c_green_q;
+  logic [ExpW-1:0] c_exp_q;
+  logic [8:0] c_offset_q;
+  logic c_bank_q;
+  logic c_first_q;
+  logic [ExpW-1:0] lead;
+
+  always_comb begin
+    lead = '0;
+    for (int b = 0; b < PixW; b++) begin
+      if (in_green_i[b]) begin
+        lead = ExpW'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+    end else begin
+      c_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    c_zero_q   <= (in_green_i == '0);
+    c_green_q  <= in_green_i;
+    c_exp_q    <= lead;
+    c_offset_q <= in_offset_i;
+    c_bank_q   <= in_bank_i;
+    c_first_q  <= in_first_i;
+  end
+
+  // MANTISSA, the five bits below the leading one
+  logic d_valid_q;
+  logic d_zero_q;
+  logic [ExpW-1:0] d_exp_q;
+  logic [MantW-1:0] d_mant_q;
+  logic [8:0] d_offset_q;
+  logic d_bank_q;
+  logic d_first_q;
+  logic [MantW-1:0] mant;
+
+  assign mant = MantW'({c_green_q, {MantW{1'b0}}} >> c_exp_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_valid_q <= 1'b0;
+    end else begin
+      d_valid_q <= c_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    d_zero_q   <= c_zero_q;
+    d_exp_q    <= c_exp_q;
+    d_mant_q   <= mant;
+    d_offset_q <= c_offset_q;
+    d_bank_q   <= c_bank_q;
+    d_first_q  <= c_first_q;
+  end
+
+  // BIN
+  logic f_valid_q;
+  logic [BinW-1:0] f_bin_q;
+  logic f_bank_q;
+  logic f_first_q;
+  logic [LqW-1:0] lq;
+  logic [LqW-1:0] above;
+  logic [BinW-1:0] bin;
+
+  always_comb begin
+    lq = d_zero_q ? '0 : ({d_exp_q, 4'b0000} + LqW'(log2_frac(d_mant_q)));
+    above = lq - LqW'(d_offset_q);
+    if (lq < LqW'(d_offset_q)) begin
+      bin = '0;
+    end else if (above > LqW'(BinN - 1)) begin
+      bin = '1;
+    end else begin
+      bin = above[BinW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_valid_q <= 1'b0;
+    end else begin
+      f_valid_q <= d_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    f_bin_q   <= bin;
+    f_bank_q  <= d_bank_q;
+    f_first_q <= d_first_q;
+  end
+
+  // READ STAGE
+  // The first update of a frame clears the bank's valid bits and needs no read.
+  logic [BankN-1:0][BinN-1:0] valid_q;
+  logic [BankN-1:0] ram_re;
+  logic [BankN-1:0][BinW-1:0] ram_raddr;
+  logic [BankN-1:0][CountW-1:0] ram_rdata;
+  logic [BankN-1:0] clear;
+  logic rmw_read;
+
+  assign rmw_read = f_valid_q && !f_first_q;
+
+  always_comb begin
+    for (int k = 0; k < BankN; k++) begin
+      ram_re[k] = 1'b0;
+      ram_raddr[k] = rd_idx_i;
+      clear[k] = f_valid_q && f_first_q && (f_bank_q == 1'(k));
+      if (rmw_read && (f_bank_q == 1'(k))) begin
+        ram_re[k] = 1'b1;
+        ram_raddr[k] = f_bin_q;
+      end else if (rd_issue_i && (rd_bank_i == 1'(k))) begin
+        ram_re[k] = 1'b1;
+      end
+    end
+  end
+
+  logic g_valid_q;
+  logic [BinW-1:0] g_bin_q;
+  logic g_bank_q;
+  logic g_first_q;
+  logic g_hit_q;  // valid bit of the bin when it was read
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_valid_q <= 1'b0;
+    end else begin
+      g_valid_q <= f_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    g_bin_q   <= f_bin_q;
+    g_bank_q  <= f_bank_q;
+    g_first_q <= f_first_q;
+    g_hit_q   <= valid_q[f_bank_q][f_bin_q];
+  end
+
+  // WRITE STAGE
+  // The update just before may have written the same bin after this one read it.
+  logic last_valid_q;
+  logic [BinW-1:0] last_bin_q;
+  logic last_bank_q;
+  logic [CountW-1:0] last_count_q;
+  logic forward;
+  logic [CountW-1:0] old_count;
+  logic [CountW-1:0] new_count;
+
+  assign forward = last_valid_q && !g_first_q && (last_bank_q == g_bank_q) && (last_bin_q == g_bin_q);
+
+  always_comb begin
+    if (forward) begin
+      old_count = last_count_q;
+    end else if (g_first_q || !g_hit_q) begin
+      old_count = '0;
+    end else begin
+      old_count = ram_rdata[g_bank_q];
+    end
+    new_count = old_count + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= g_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    last_bin_q   <= g_bin_q;
+    last_bank_q  <= g_bank_q;
+    last_count_q <= new_count;
+  end
+
+  // VALID BITS, a clear wins over a set of the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      for (int k = 0; k < BankN; k++) begin
+        if (clear[k]) begin
+          valid_q[k] <= '0;
+        end else if (g_valid_q && (g_bank_q == 1'(k))) begin
+          valid_q[k][g_bin_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // BANKS
+  for (genvar k = 0; k < BankN; k++) begin : g_bank
+    inu_ram_1r1w #(
+        .DEPTH(BinN),
+        .WIDTH(CountW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (g_valid_q && (g_bank_q == 1'(k))),
+        .waddr_i(g_bin_q),
+        .wdata_i(new_count),
+        .re_i   (ram_re[k]),
+        .raddr_i(ram_raddr[k]),
+        .rdata_o(ram_rdata[k])
+    );
+  end
+
+  // READ PORT
+  logic rd_bank_q;
+  logic rd_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bank_q <= 1'b0;
+      rd_hit_q  <= 1'b0;
+    end else if (rd_issue_i) begin
+      rd_bank_q <= rd_bank_i;
+      rd_hit_q  <= valid_q[rd_bank_i][rd_idx_i];
+    end
+  end
+
+  assign rd_cnt_o = rd_hit_q ? ram_rdata[rd_bank_q] : '0;
+
+  `INU_ASSERT(read_port_free, !(rd_issue_i && rmw_read && (rd_bank_i == f_bank_q)))
+  `INU_ASSERT(clear_not_read, !(rd_issue_i && clear[rd_bank_i]))
+  `INU_ASSERT_KNOWN(valid_known, {c_valid_q, d_valid_q, f_valid_q, g_valid_q})
+  `INU_COVER(cover_forward, g_valid_q && forward)
+
+endmodule
