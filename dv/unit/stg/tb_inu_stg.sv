@@ -1,0 +1,982 @@
+// Unit testbench of inu_stg with a behavioural memory and an ingress model.
+module tb_inu_stg;
+  import inu_pkg::*;
+
+  parameter int unsigned MAX_WIDTH = 3840;
+  parameter int unsigned IN_BITS = 12;
+  parameter int unsigned MAX_STAGGER = 64;
+  parameter int unsigned SMALL = 0;  // 1: the short test of the other builds
+
+  localparam int unsigned BeatW = 2 * IN_BITS;
+  localparam int unsigned Pitch = (MAX_WIDTH * IN_BITS + 2047) / 2048;
+  localparam int unsigned MaxU = 40;  // frame units in one run
+  localparam int unsigned MaxH = 80;
+  localparam int unsigned MaxB = 128;  // beats in a line
+  localparam longint unsigned RingBase = 64'h12_3456;
+  localparam int unsigned Watchdog = 4_000_000;
+
+  // CLOCK AND DUT
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk_i = ~clk_i;
+
+  inu_ctx_arr_t ctx_cfg;
+  logic lng_valid;
+  inu_raw_beat_t lng_beat;
+  logic lng_ready;
+  logic lng_abort;
+  logic sht_valid;
+  inu_raw_beat_t sht_beat;
+  logic sht_ready;
+  inu_fev_t fev;
+  logic wr_req_valid;
+  inu_mem_req_t wr_req;
+  logic wr_req_ready;
+  logic wr_pop;
+  inu_mem_wdat_t wr_dat;
+  logic wr_rsp_valid;
+  logic wr_rsp_err;
+  logic rd_req_valid;
+  inu_mem_req_t rd_req;
+  logic rd_req_ready;
+  logic rd_dat_valid;
+  inu_mem_rdat_t rd_dat;
+  logic pair_valid;
+  inu_pair_beat_t pair;
+  logic pair_ready;
+  inu_err_evt_t err_evt;
+  logic [ColW-1:0] sfifo_level;
+
+  inu_stg #(
+      .MAX_WIDTH  (MAX_WIDTH),
+      .IN_BITS    (IN_BITS),
+      .MAX_STAGGER(MAX_STAGGER)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctx_cfg_i     (ctx_cfg),
+      .ring_base_i   (BurstAddrW'(RingBase)),
+      .lng_valid_i   (lng_valid),
+      .lng_i         (lng_beat),
+      .lng_ready_o   (lng_ready),
+      .lng_abort_i   (lng_abort),
+      .sht_valid_i   (sht_valid),
+      .sht_i         (sht_beat),
+      .sht_ready_o   (sht_ready),
+      .fev_i         (fev),
+      .wr_req_valid_o(wr_req_valid),
+      .wr_req_o      (wr_req),
+      .wr_req_ready_i(wr_req_ready),
+      .wr_pop_i      (wr_pop),
+      .wr_dat_o      (wr_dat),
+      .wr_rsp_valid_i(wr_rsp_valid),
+      .wr_rsp_err_i  (wr_rsp_err),
+      .rd_req_valid_o(rd_req_valid),
+      .rd_req_o      (rd_req),
+      .rd_req_ready_i(rd_req_ready),
+      .rd_dat_valid_i(rd_dat_valid),
+      .rd_dat_i      (rd_dat),
+      .pair_valid_o  (pair_valid),
+      .pair_o        (pair),
+      .pair_ready_i  (pair_ready),
+      .err_o         (err_evt),
+      .sfifo_level_o (sfifo_level)
+  );
+
+  // TEST KNOBS
+  int p_idle;  // percent of idle input cycles
+  int p_ready;  // percent of cycles with pair_ready high
+  int p_mem_ready;  // percent of cycles the memory takes a request or pop
+  int p_werr;  // per mille of write bursts failing
+  int p_rerr;  // per mille of read bursts failing
+  int lat_min;
+  int lat_max;
+  bit allow_refuse;
+  int refused_long;
+  int refused_short;
+  int errors = 0;
+  longint unsigned cycle = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // FRAME UNITS
+  // A unit is one long frame and its short frame; either can be missing.
+  int n_units;
+  bit u_long[MaxU];
+  bit u_short[MaxU];
+  int u_s[MaxU];  // stagger
+  int u_w[MaxU];  // beats a line
+  int u_h[MaxU];
+  int u_lines_l[MaxU];  // long lines sent
+  int u_lines_s[MaxU];  // short lines sent
+  bit u_close[MaxU];  // close event after the last long line
+  bit u_drain[MaxU];  // short frame waits until the short FIFO has drained
+  int u_cut_beats_l[MaxU][MaxH];  // beats of a long line cut short, 0 for a whole line
+  int u_cut_beats_s[MaxU][MaxH];  // beats of a short line ended early, 0 for a whole line
+
+  // what was sent and taken
+  logic [BeatW-1:0] l_data[MaxU][MaxH][MaxB];
+  logic [BeatW-1:0] s_data[MaxU][MaxH][MaxB];
+  bit l_ok[MaxU][MaxH];  // long line taken whole
+  bit l_wfail[MaxU][MaxH];
+  bit l_rabs[MaxU][MaxH][MaxB];
+  int l_started[MaxU];
+  int l_done_lines[MaxU];
+  bit l_finished[MaxU];
+  int s_started[MaxU];
+  bit s_finished[MaxU];
+  int s_beats[MaxU][MaxH];  // short beats taken in a line
+  int s_lines[MaxU];  // short lines taken
+  bit s_present[MaxU];
+  int s_partner[MaxU];
+  bit u_out_done[MaxU];
+  bit l_paired[MaxU];
+
+  function automatic void clear_units();
+    for (int u = 0; u < MaxU; u++) begin
+      l_started[u] = 0;
+      l_done_lines[u] = 0;
+      l_finished[u] = 0;
+      s_started[u] = 0;
+      s_finished[u] = 0;
+      s_lines[u] = 0;
+      s_present[u] = 0;
+      s_partner[u] = -1;
+      u_out_done[u] = 0;
+      l_paired[u] = 0;
+      for (int n = 0; n < MaxH; n++) begin
+        l_ok[u][n] = 0;
+        l_wfail[u][n] = 0;
+        s_beats[u][n] = 0;
+        u_cut_beats_l[u][n] = 0;
+        u_cut_beats_s[u][n] = 0;
+        for (int c = 0; c < MaxB; c++) l_rabs[u][n][c] = 0;
+      end
+    end
+  endfunction
+
+  function automatic void add_unit(input bit has_long, input bit has_short, input int s,
+                                   input int w, input int h);
+    int u;
+    u = n_units;
+    n_units++;
+    u_long[u] = has_long;
+    u_short[u] = has_short;
+    u_s[u] = s;
+    u_w[u] = w;
+    u_h[u] = h;
+    u_lines_l[u] = has_long ? (has_short ? h : s + 3) : 0;
+    u_lines_s[u] = has_short ? h : 0;
+    u_close[u] = 1'b1;
+    u_drain[u] = 1'b0;
+    for (int n = 0; n < MaxH; n++) begin
+      for (int c = 0; c < MaxB; c++) begin
+        l_data[u][n][c] = BeatW'($urandom);
+        s_data[u][n][c] = BeatW'($urandom);
+      end
+      // The first long beat names its unit and line for the memory model.
+      l_data[u][n][0] = {IN_BITS'(u), IN_BITS'(n)};
+    end
+  endfunction
+
+  // MEMORY MODEL
+  // Write data reach the array only with their response, so a read issued
+  // ahead of the response returns stale data and fails the compare.
+  logic [127:0] mem[longint];
+  int pend_writes[longint];
+  int owner_u[int];
+  int owner_n[int];
+
+  typedef struct {
+    longint addr;
+    logic [15:0][127:0] data;
+    logic [15:0][15:0] strb;
+    bit err;
+    longint due;
+    int own_u;
+    int own_n;
+  } wburst_t;
+
+  typedef struct {
+    logic [15:0][127:0] data;
+    bit err;
+    longint due;
+  } rburst_t;
+
+  longint unsigned wq_addr[$];
+  wburst_t wpop_cur;
+  int wpop_count;
+  bit wpop_active;
+  wburst_t wrsp_q[$];
+  rburst_t rq[$];
+  int rbeat;
+  longint last_wdue;
+  longint last_rdue;
+
+  function automatic int rand_range(input int lo, input int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic void slot_of(input longint addr, output int slot, output int burst);
+    longint off;
+    off   = addr - longint'(RingBase);
+    slot  = int'(off / Pitch);
+    burst = int'(off % Pitch);
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_req_ready <= 1'b0;
+      wr_pop <= 1'b0;
+      wr_rsp_valid <= 1'b0;
+      wr_rsp_err <= 1'b0;
+      rd_req_ready <= 1'b0;
+      rd_dat_valid <= 1'b0;
+      rd_dat <= '0;
+      wq_addr.delete();
+      wrsp_q.delete();
+      rq.delete();
+      pend_writes.delete();
+      wpop_active = 0;
+      wpop_count = 0;
+      rbeat = 0;
+      last_wdue = 0;
+      last_rdue = 0;
+    end else begin
+      // write requests
+      if (wr_req_valid && wr_req_ready) begin
+        int slot;
+        int burst;
+        wq_addr.push_back(longint'(wr_req.burst));
+        slot_of(longint'(wr_req.burst), slot, burst);
+        if (slot < 0 || slot >= 128) fail($sformatf("write outside the ring: %h", wr_req.burst));
+        if (pend_writes.exists(longint'(wr_req.burst))) pend_writes[longint'(wr_req.burst)]++;
+        else pend_writes[longint'(wr_req.burst)] = 1;
+      end
+      wr_req_ready <= (rand_range(0, 99) < p_mem_ready);
+
+      // write data, popped only for accepted requests
+      if (wr_pop) begin
+        if (!wpop_active) fail("pop without a request");
+        wpop_cur.data[wpop_count] = wr_dat.data;
+        wpop_cur.strb[wpop_count] = wr_dat.strb;
+        wpop_count++;
+        if (wpop_count == 16) begin
+          int slot;
+          int burst;
+          slot_of(wpop_cur.addr, slot, burst);
+          if (burst == 0) begin
+            owner_n[slot] = int'(wpop_cur.data[0][IN_BITS-1:0]);
+            owner_u[slot] = int'(wpop_cur.data[0][2*IN_BITS-1:IN_BITS]);
+          end
+          wpop_cur.own_u = owner_u.exists(slot) ? owner_u[slot] : -1;
+          wpop_cur.own_n = owner_n.exists(slot) ? owner_n[slot] : -1;
+          wpop_cur.err   = (rand_range(0, 999) < p_werr);
+          wpop_cur.due   = cycle + rand_range(lat_min, lat_max);
+          if (wpop_cur.due < last_wdue) wpop_cur.due = last_wdue;
+          last_wdue = wpop_cur.due;
+          wrsp_q.push_back(wpop_cur);
+          wpop_active = 0;
+        end
+      end
+      if (!wpop_active && wq_addr.size() != 0) begin
+        wpop_cur.addr = wq_addr.pop_front();
+        wpop_count = 0;
+        wpop_active = 1;
+      end
+      wr_pop <= wpop_active && (rand_range(0, 99) < p_mem_ready);
+
+      // write responses, in order
+      wr_rsp_valid <= 1'b0;
+      wr_rsp_err <= 1'b0;
+      if (wrsp_q.size() != 0 && wrsp_q[0].due <= longint'(cycle)) begin
+        wburst_t b;
+        b = wrsp_q.pop_front();
+        wr_rsp_valid <= 1'b1;
+        wr_rsp_err   <= b.err;
+        pend_writes[b.addr]--;
+        if (b.err) begin
+          if (b.own_u >= 0 && b.own_u < MaxU && b.own_n >= 0 && b.own_n < MaxH) begin
+            l_wfail[b.own_u][b.own_n] = 1;
+          end
+        end else begin
+          for (int k = 0; k < 16; k++) begin
+            logic [127:0] old;
+            longint key;
+            key = b.addr * 16 + k;
+            old = mem.exists(key) ? mem[key] : '0;
+            for (int i = 0; i < 16; i++) begin
+              if (b.strb[k][i]) old[8*i+:8] = b.data[k][8*i+:8];
+            end
+            mem[key] = old;
+          end
+        end
+      end
+
+      // read requests, data taken when the request is accepted
+      if (rd_req_valid && rd_req_ready) begin
+        rburst_t r;
+        int slot;
+        int burst;
+        longint a;
+        a = longint'(rd_req.burst);
+        slot_of(a, slot, burst);
+        if (slot < 0 || slot >= 128) fail($sformatf("read outside the ring: %h", rd_req.burst));
+        if (pend_writes.exists(a) && pend_writes[a] != 0) begin
+          fail($sformatf("read of burst %h before its write response", rd_req.burst));
+        end
+        for (int k = 0; k < 16; k++) begin
+          r.data[k] = mem.exists(a * 16 + k) ? mem[a*16+k] : '0;
+        end
+        r.err = (rand_range(0, 999) < p_rerr);
+        r.due = cycle + rand_range(lat_min, lat_max);
+        if (r.due < last_rdue) r.due = last_rdue;
+        last_rdue = r.due;
+        if (r.err && owner_u.exists(slot)) begin
+          int ou;
+          int on;
+          ou = owner_u[slot];
+          on = owner_n[slot];
+          if (ou < MaxU && on < MaxH) begin
+            for (int c = 0; c < MaxB; c++) begin
+              int lo;
+              int hi;
+              lo = c * BeatW;
+              hi = lo + BeatW - 1;
+              if (hi >= burst * 2048 && lo < (burst + 1) * 2048) l_rabs[ou][on][c] = 1;
+            end
+          end
+        end
+        rq.push_back(r);
+      end
+      rd_req_ready <= (rand_range(0, 99) < p_mem_ready);
+
+      // read data, in order, with gaps
+      rd_dat_valid <= 1'b0;
+      if (rq.size() != 0 && rq[0].due <= longint'(cycle) && rand_range(0, 99) < p_mem_ready) begin
+        rd_dat_valid <= 1'b1;
+        rd_dat.data  <= rq[0].data[rbeat];
+        rd_dat.err   <= rq[0].err;
+        rd_dat.last  <= (rbeat == 15);
+        rbeat++;
+        if (rbeat == 16) begin
+          rbeat = 0;
+          void'(rq.pop_front());
+        end
+      end
+    end
+  end
+
+  // INGRESS MODEL
+  // Long line m of a unit waits for short line m - S - 2 to start, and short
+  // line n waits for long line n + S to start, so the long frame leads by S
+  // to S + 2 lines as the interface requires.
+  int lu;  // unit of the long stream
+  int ln;  // line
+  int lc;  // beat
+  bit l_muted;  // rest of the line dropped
+  int su;
+  int sn;
+  int sc;
+  bit s_muted;
+  int latest_long;
+  bit abort_pending;
+  bit close_pending;
+  bit release_pending;
+  int lng_sent_u;
+  int lng_sent_n;
+  int sht_sent_u;
+  int sht_sent_n;
+
+  function automatic bit long_gate();
+    if (lu >= n_units) return 0;
+    if (!u_long[lu]) return 0;
+    if (lc != 0) return 1;
+    if (ln == 0) begin
+      // the previous unit's short frame has started and its context is free
+      if (lu > 0 && u_short[lu-1] && s_started[lu-1] == 0) return 0;
+      if (lu >= 3 && !u_out_done[lu-3]) return 0;
+    end
+    if (u_short[lu] && ln >= u_s[lu] + 2 && !s_finished[lu]) begin
+      if (s_started[lu] < ln - u_s[lu] - 1) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit short_gate();
+    if (su >= n_units) return 0;
+    if (!u_short[su]) return 0;
+    if (su > lu && u_long[su]) return 0;
+    if (sc != 0) return 1;
+    if (sn == 0) begin
+      if (su >= 3 && !u_out_done[su-3]) return 0;
+      if (u_drain[su] && sfifo_level > 16) return 0;
+      if (!u_long[su]) begin
+        // no long frame of this unit: wait until earlier long frames are done
+        if (lu < su) return 0;
+      end
+    end
+    if (u_long[su] && !l_finished[su] && l_started[su] < sn + u_s[su] + 1) return 0;
+    return 1;
+  endfunction
+
+  function automatic void skip_empty_units();
+    while (lu < n_units && !u_long[lu]) lu++;
+    while (su < n_units && !u_short[su]) su++;
+  endfunction
+
+  task automatic drive_idle();
+    lng_valid <= 1'b0;
+    sht_valid <= 1'b0;
+    lng_abort <= 1'b0;
+    fev <= '{kind: FEV_NONE, ctx: '0};
+  endtask
+
+  // One cycle of ingress. Decisions use the DUT's ready of the cycle just
+  // ended for the beat presented in it.
+  bit lng_presented;
+  bit sht_presented;
+  inu_raw_beat_t lng_sent;
+  inu_raw_beat_t sht_sent;
+
+  task automatic ingress_cycle();
+    bit can_l;
+    bit can_s;
+    bit pick_l;
+    // results of the previous cycle
+    if (lng_presented && !lng_ready) begin
+      if (!allow_refuse) fail("long beat refused in this test");
+      refused_long++;
+      if (lng_sent.sol) begin
+        // the ingress drops the rest of the frame and closes it
+        if (lng_sent_u == lu && lng_sent_n == ln) begin
+          l_done_lines[lu] = ln;
+          l_finished[lu]   = 1;
+          lu++;
+          ln = 0;
+          lc = 0;
+          close_pending = 1;
+        end
+      end else begin
+        // the ingress drops the rest of the line and aborts it
+        l_ok[lng_sent_u][lng_sent_n] = 0;
+        if (lng_sent_u == lu && lng_sent_n == ln && lc != 0) l_muted = 1;
+        abort_pending = 1;
+      end
+    end
+    if (sht_presented) begin
+      if (!sht_ready) begin
+        if (!allow_refuse || sht_sent.sof) fail("short beat refused in this test");
+        refused_short++;
+        if (sht_sent.sol) begin
+          // the ingress drops the rest of the frame
+          if (sht_sent_u == su && sht_sent_n == sn) begin
+            s_finished[su] = 1;
+            su++;
+            sn = 0;
+            sc = 0;
+            s_muted = 0;
+          end
+        end else if (sht_sent_u == su && sht_sent_n == sn && sc != 0) begin
+          s_muted = 1;
+        end
+      end else begin
+        if (sht_sent.sol) s_lines[sht_sent_u] = sht_sent_n + 1;
+        s_beats[sht_sent_u][sht_sent_n]++;
+        if (sht_sent.sof) s_present[sht_sent_u] = 1;
+      end
+    end
+    lng_presented = 0;
+    sht_presented = 0;
+    drive_idle();
+
+    skip_empty_units();
+
+    // pending frame events go out alone
+    if (abort_pending) begin
+      lng_abort <= 1'b1;
+      abort_pending = 0;
+      return;
+    end
+    if (release_pending) begin
+      fev <= '{kind: FEV_LNG_RELEASE, ctx: '0};
+      release_pending = 0;
+      return;
+    end
+    if (close_pending) begin
+      fev <= '{kind: FEV_LNG_CLOSE, ctx: '0};
+      close_pending = 0;
+      return;
+    end
+    if (rand_range(0, 99) < p_idle) return;
+
+    // skip the dropped rest of a long line
+    can_l = long_gate();
+    can_s = short_gate();
+    if (!can_l && !can_s) return;
+    pick_l = can_l && (!can_s || rand_range(0, 1) == 0);
+
+    if (pick_l) begin
+      inu_raw_beat_t b;
+      int beats;
+      beats = (u_cut_beats_l[lu][ln] != 0) ? u_cut_beats_l[lu][ln] : u_w[lu];
+      if (lc == 0) begin
+        l_muted = 0;
+        if (ln == 0) begin
+          ctx_cfg[lu%3].width  <= ColW'(2 * u_w[lu]);
+          ctx_cfg[lu%3].height <= RowW'(u_h[lu]);
+          latest_long = lu;
+        end
+        l_started[lu]++;
+      end
+      b = '0;
+      b.pix[0] = RawW'(l_data[lu][ln][lc][IN_BITS-1:0]);
+      b.pix[1] = RawW'(l_data[lu][ln][lc][BeatW-1:IN_BITS]);
+      b.sof = (ln == 0 && lc == 0);
+      b.sol = (lc == 0);
+      b.eol = (lc == u_w[lu] - 1);
+      b.ctx = CtxW'(lu % 3);
+      if (!l_muted) begin
+        lng_valid <= 1'b1;
+        lng_beat  <= b;
+        lng_presented = 1;
+        lng_sent = b;
+        lng_sent_u = lu;
+        lng_sent_n = ln;
+      end
+      lc++;
+      if (lc == beats) begin
+        // line complete, or cut short
+        if (beats != u_w[lu]) abort_pending = 1;
+        l_ok[lu][ln] = (beats == u_w[lu]) && !l_muted;
+        lc = 0;
+        ln++;
+        l_done_lines[lu] = ln;
+        if (ln == u_lines_l[lu]) begin
+          if (!u_short[lu]) release_pending = 1;
+          else if (u_close[lu]) close_pending = 1;
+          l_finished[lu] = 1;
+          lu++;
+          ln = 0;
+        end
+      end
+    end else begin
+      inu_raw_beat_t b;
+      int beats;
+      beats = (u_cut_beats_s[su][sn] != 0) ? u_cut_beats_s[su][sn] : u_w[su];
+      b = '0;
+      b.pix[0] = RawW'(s_data[su][sn][sc][IN_BITS-1:0]);
+      b.pix[1] = RawW'(s_data[su][sn][sc][BeatW-1:IN_BITS]);
+      b.sof = (sn == 0 && sc == 0);
+      b.sol = (sc == 0);
+      b.eol = (sc == beats - 1);
+      b.ctx = CtxW'(su % 3);
+      if (b.sof) begin
+        // pairing as the ingress does it
+        int lat;
+        lat = latest_long;
+        if (lat >= 0 && !l_paired[lat] && u_short[lat] && l_done_lines[lat] >= u_s[su] &&
+            l_done_lines[lat] <= u_s[su] + 2) begin
+          l_paired[lat] = 1;
+          s_partner[su] = lat;
+          fev <= '{kind: FEV_SHT_PAIR, ctx: CtxW'(lat % 3)};
+          b.ctx = CtxW'(lat % 3);
+        end else begin
+          s_partner[su] = -1;
+          fev <= '{kind: FEV_SHT_ABSENT, ctx: CtxW'(su % 3)};
+          if (!u_long[su]) begin
+            ctx_cfg[su%3].width  <= ColW'(2 * u_w[su]);
+            ctx_cfg[su%3].height <= RowW'(u_h[su]);
+          end
+        end
+      end
+      if (sc == 0) begin
+        s_muted = 0;
+        s_started[su]++;
+      end
+      if (!s_muted) begin
+        sht_valid <= 1'b1;
+        sht_beat  <= b;
+        sht_presented = 1;
+        sht_sent = b;
+        sht_sent_u = su;
+        sht_sent_n = sn;
+      end
+      sc++;
+      if (sc == beats) begin
+        sc = 0;
+        sn++;
+        if (sn == u_lines_s[su]) begin
+          s_finished[su] = 1;
+          su++;
+          sn = 0;
+        end
+      end
+    end
+  endtask
+
+
+
+  // CHECKER
+  int cu;  // unit being checked
+  int cr;
+  int cc;
+  int pairs_checked;
+  int absent_seen;
+  int rerr_seen;
+  int werr_seen;
+  int pad_seen;
+  int sfifo_peak;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && int'(sfifo_level) > sfifo_peak) sfifo_peak = int'(sfifo_level);
+  end
+
+  function automatic void next_check_unit();
+    while (cu < n_units && (!u_short[cu] || (s_finished[cu] && !s_present[cu]))) begin
+      u_out_done[cu] = 1;
+      cu++;
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      pair_ready <= (rand_range(0, 99) < p_ready);
+      if (pair_valid && pair_ready) begin
+        inu_pair_beat_t exp;
+        int g;
+        int nbeats;
+        int last_row;
+        bit absent;
+        next_check_unit();
+        if (cu >= n_units) begin
+          fail("pair beyond the expected frames");
+        end else begin
+          g = s_partner[cu];
+          nbeats = s_beats[cu][cr];
+          exp = '0;
+          if (nbeats == 0) fail($sformatf("unit %0d row %0d: no short beats taken", cu, cr));
+          else begin
+            exp.sht[0] = RawW'(s_data[cu][cr][(cc<nbeats)?cc : nbeats-1][IN_BITS-1:0]);
+            exp.sht[1] = RawW'(s_data[cu][cr][(cc<nbeats)?cc : nbeats-1][BeatW-1:IN_BITS]);
+          end
+          absent = (g < 0) || !l_ok[g][cr] || l_wfail[g][cr] || l_rabs[g][cr][cc] ||
+                   (cr >= l_done_lines[g]);
+          exp.absent = absent;
+          if (!absent) begin
+            exp.lng[0] = RawW'(l_data[g][cr][cc][IN_BITS-1:0]);
+            exp.lng[1] = RawW'(l_data[g][cr][cc][BeatW-1:IN_BITS]);
+          end
+          last_row = s_finished[cu] ? s_lines[cu] - 1 : u_h[cu] - 1;
+          exp.sof  = (cr == 0 && cc == 0);
+          exp.eol  = (cc == u_w[cu] - 1);
+          exp.eof  = exp.eol && (cr == last_row);
+          exp.ctx  = CtxW'((g >= 0) ? g % 3 : cu % 3);
+          if (pair !== exp) begin
+            fail($sformatf(
+                 "unit %0d row %0d col %0d: got lng %h %h sht %h %h abs %0d sof %0d eol %0d eof %0d ctx %0d, expected lng %h %h sht %h %h abs %0d sof %0d eol %0d eof %0d ctx %0d",
+                 cu,
+                 cr,
+                 cc,
+                 pair.lng[0],
+                 pair.lng[1],
+                 pair.sht[0],
+                 pair.sht[1],
+                 pair.absent,
+                 pair.sof,
+                 pair.eol,
+                 pair.eof,
+                 pair.ctx,
+                 exp.lng[0],
+                 exp.lng[1],
+                 exp.sht[0],
+                 exp.sht[1],
+                 exp.absent,
+                 exp.sof,
+                 exp.eol,
+                 exp.eof,
+                 exp.ctx
+                 ));
+          end
+          pairs_checked++;
+          if (absent) absent_seen++;
+          if (g >= 0 && l_rabs[g][cr][cc] && l_ok[g][cr] && !l_wfail[g][cr]) rerr_seen++;
+          if (g >= 0 && l_wfail[g][cr] && l_ok[g][cr]) werr_seen++;
+          if (cc >= nbeats) pad_seen++;
+          cc++;
+          if (exp.eol) begin
+            cc = 0;
+            cr++;
+            if (exp.eof) begin
+              u_out_done[cu] = 1;
+              cu++;
+              cr = 0;
+            end
+          end
+        end
+      end
+    end else begin
+      pair_ready <= 1'b0;
+    end
+  end
+
+  // RING ERROR EVENTS
+  int ring_err_events;
+  always @(posedge clk_i) begin
+    if (rst_ni && err_evt.valid) begin
+      ring_err_events++;
+      if (err_evt.bits != (inu_err_t'(1) << ERR_RING)) fail("error event of a wrong class");
+    end
+  end
+
+  // SCENARIOS
+  task automatic run_units(input string name);
+    int start_cycle;
+    int checked_at_start;
+    lu = 0;
+    ln = 0;
+    lc = 0;
+    su = 0;
+    sn = 0;
+    sc = 0;
+    cu = 0;
+    cr = 0;
+    cc = 0;
+    l_muted = 0;
+    s_muted = 0;
+    latest_long = -1;
+    abort_pending = 0;
+    close_pending = 0;
+    release_pending = 0;
+    lng_presented = 0;
+    sht_presented = 0;
+    checked_at_start = pairs_checked;
+    absent_seen = 0;
+    rerr_seen = 0;
+    werr_seen = 0;
+    pad_seen = 0;
+    sfifo_peak = 0;
+    start_cycle = int'(cycle);
+    while (!(lu >= n_units && su >= n_units && !abort_pending && !close_pending &&
+             !release_pending && cu >= n_units)) begin
+      @(posedge clk_i);
+      ingress_cycle();
+      next_check_unit();
+      if (int'(cycle) - start_cycle > 2_000_000) begin
+        $display(
+            "TEST FAILED: %s stalled at long unit %0d line %0d, short unit %0d line %0d, check unit %0d row %0d",
+            name, lu, ln, su, sn, cu, cr);
+        $fatal(1);
+      end
+    end
+    @(posedge clk_i);
+    drive_idle();
+    repeat (50) @(posedge clk_i);
+    $display(
+        "%s: %0d pairs checked in %0d cycles, absent %0d, read error %0d, write error %0d, padded %0d, short FIFO peak %0d",
+        name, pairs_checked - checked_at_start, int'(cycle) - start_cycle, absent_seen, rerr_seen,
+        werr_seen, pad_seen, sfifo_peak);
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_ni <= 1'b0;
+    drive_idle();
+    repeat (cycles) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    @(posedge clk_i);
+  endtask
+
+  task automatic new_scenario();
+    n_units = 0;
+    clear_units();
+  endtask
+
+  initial begin
+    ctx_cfg = '0;
+    drive_idle();
+    lng_beat = '0;
+    sht_beat = '0;
+    pair_ready = 1'b0;
+    pairs_checked = 0;
+    ring_err_events = 0;
+    allow_refuse = 0;
+    refused_long = 0;
+    refused_short = 0;
+    p_idle = 20;
+    p_ready = 100;
+    p_mem_ready = 100;
+    p_werr = 0;
+    p_rerr = 0;
+    lat_min = 20;
+    lat_max = 60;
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    @(posedge clk_i);
+
+    // densest input at stagger 0 on 64-pixel lines with 1 us latency: no long line refused
+    new_scenario();
+    p_idle  = 0;
+    lat_min = 400;
+    lat_max = 450;
+    for (int i = 0; i < 4; i++) add_unit(1, 1, 0, 32, 30);
+    run_units("dense");
+    p_idle  = 20;
+    lat_min = 20;
+    lat_max = 60;
+
+    // plain frames at stagger 0, 1 and a larger one
+    new_scenario();
+    add_unit(1, 1, 0, 32, 10);
+    add_unit(1, 1, 1, 32, 10);
+    add_unit(1, 1, 4, 40, 12);
+    add_unit(1, 1, 0, 64, 9);
+    run_units("plain");
+
+    if (SMALL == 0) begin
+      // stagger 64 with long latency and backpressure
+      new_scenario();
+      p_ready = 70;
+      lat_min = 100;
+      lat_max = 450;
+      add_unit(1, 1, 64, 32, 70);
+      add_unit(1, 1, 64, 32, 68);
+      run_units("stagger64");
+
+      // missing and cut long lines, short lines ended early, cut frames
+      new_scenario();
+      p_ready = 60;
+      lat_min = 20;
+      lat_max = 200;
+      add_unit(1, 1, 2, 48, 12);
+      u_cut_beats_l[0][3] = 10;
+      u_cut_beats_l[0][7] = 1;
+      u_cut_beats_s[0][5] = 20;
+      u_cut_beats_s[0][6] = 1;
+      add_unit(1, 1, 1, 48, 12);
+      u_lines_l[1] = 6;  // long frame cut
+      add_unit(1, 1, 3, 48, 12);
+      u_lines_s[2] = 7;  // short frame cut
+      add_unit(1, 1, 0, 48, 10);
+      add_unit(1, 1, 0, 32, 10);
+      u_close[4] = 0;
+      add_unit(1, 1, 1, 32, 10);
+      run_units("cut");
+      if (absent_seen == 0 || pad_seen == 0) fail("cut scenario without absent or padded beats");
+
+      // released long frames and absent short frames
+      new_scenario();
+      add_unit(1, 1, 1, 32, 10);
+      add_unit(1, 0, 2, 32, 10);  // long frame without a short one, released
+      add_unit(1, 1, 1, 32, 10);
+      add_unit(0, 1, 0, 32, 9);  // short frame without a long one
+      add_unit(1, 1, 0, 32, 10);
+      add_unit(1, 0, 0, 32, 10);
+      add_unit(0, 1, 0, 32, 10);
+      add_unit(1, 1, 2, 32, 10);
+      run_units("release_absent");
+      if (absent_seen < 2 * 32 * 9) fail("absent frames not joined absent");
+
+      // write and read errors with random latency and backpressure
+      new_scenario();
+      p_werr = 40;
+      p_rerr = 40;
+      p_ready = 50;
+      p_mem_ready = 70;
+      lat_min = 10;
+      lat_max = 400;
+      for (int i = 0; i < 6; i++) add_unit(1, 1, i % 3, 24 + 16 * (i % 3), 10);
+      run_units("errors");
+      if (ring_err_events == 0) fail("no ring error event seen");
+      if (rerr_seen + werr_seen == 0) fail("errors scenario without failed bursts");
+      p_werr = 0;
+      p_rerr = 0;
+
+      // slow memory and a nearly stalled output: lines refused at the ring and the short FIFO
+      new_scenario();
+      allow_refuse = 1;
+      p_mem_ready = 8;
+      p_ready = 100;
+      lat_min = 20;
+      lat_max = 100;
+      for (int i = 0; i < 3; i++) add_unit(1, 1, 1, 64, 12);
+      run_units("slow_memory");
+      new_scenario();
+      p_mem_ready = 90;
+      p_ready = 10;
+      for (int i = 0; i < 3; i++) add_unit(1, 1, 1, 128, 40);
+      add_unit(1, 1, 1, 32, 10);
+      u_drain[3] = 1;
+      run_units("stalled_output");
+      if (refused_long == 0 || refused_short == 0) fail("no refused beats in the overflow runs");
+      allow_refuse = 0;
+
+      // reset in mid-traffic, then clean frames
+      new_scenario();
+      p_ready = 80;
+      p_mem_ready = 90;
+      add_unit(1, 1, 1, 32, 20);
+      fork
+        run_units("before_reset");
+        begin
+          repeat (700) @(posedge clk_i);
+        end
+      join_any
+      disable fork;
+      do_reset(4);
+      new_scenario();
+      add_unit(1, 1, 0, 32, 10);
+      add_unit(1, 1, 1, 32, 10);
+      run_units("after_reset");
+    end else begin
+      new_scenario();
+      p_ready = 60;
+      p_werr  = 30;
+      p_rerr  = 30;
+      lat_min = 20;
+      lat_max = 300;
+      add_unit(1, 1, 2, 64, 10);
+      u_cut_beats_l[0][4] = 9;
+      add_unit(1, 0, 1, 64, 10);
+      add_unit(1, 1, 0, 80, 10);
+      u_lines_s[2] = 6;
+      add_unit(0, 1, 0, 64, 9);
+      add_unit(1, 1, 1, 64, 10);
+      run_units("small");
+
+      new_scenario();
+      allow_refuse = 1;
+      p_werr = 0;
+      p_rerr = 0;
+      p_ready = 5;
+      for (int i = 0; i < 3; i++) add_unit(1, 1, 1, 64, 40);
+      add_unit(1, 1, 1, 32, 10);
+      u_drain[3] = 1;
+      run_units("stalled_output");
+      if (refused_short == 0) fail("no refused short beats in the overflow run");
+      allow_refuse = 0;
+    end
+
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

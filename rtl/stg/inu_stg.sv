@@ -1,0 +1,334 @@
+// Staggered realignment: long lines through the DRAM ring, joined with the short lines.
+module inu_stg
+  import inu_pkg::*;
+#(
+    parameter int unsigned MAX_WIDTH   = 3840,
+    parameter int unsigned IN_BITS     = 12,
+    parameter int unsigned MAX_STAGGER = 64
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input inu_ctx_arr_t                  ctx_cfg_i,
+    input logic         [BurstAddrW-1:0] ring_base_i,
+
+    // ingress
+    input  logic          lng_valid_i,
+    input  inu_raw_beat_t lng_i,
+    output logic          lng_ready_o,
+    input  logic          lng_abort_i,
+    input  logic          sht_valid_i,
+    input  inu_raw_beat_t sht_i,
+    output logic          sht_ready_o,
+    input  inu_fev_t      fev_i,
+
+    // ring write stream
+    output logic          wr_req_valid_o,
+    output inu_mem_req_t  wr_req_o,
+    input  logic          wr_req_ready_i,
+    input  logic          wr_pop_i,
+    output inu_mem_wdat_t wr_dat_o,
+    input  logic          wr_rsp_valid_i,
+    input  logic          wr_rsp_err_i,
+
+    // ring read stream
+    output logic          rd_req_valid_o,
+    output inu_mem_req_t  rd_req_o,
+    input  logic          rd_req_ready_i,
+    input  logic          rd_dat_valid_i,
+    input  inu_mem_rdat_t rd_dat_i,
+
+    // joined pairs
+    output logic           pair_valid_o,
+    output inu_pair_beat_t pair_o,
+    input  logic           pair_ready_i,
+
+    output inu_err_evt_t    err_o,
+    output logic [ColW-1:0] sfifo_level_o
+);
+
+  `include "inu_assert.svh"
+
+  localparam int unsigned Pitch = (MAX_WIDTH * IN_BITS + BurstBits - 1) / BurstBits;
+  localparam int unsigned BeatW = 2 * IN_BITS;
+  localparam int unsigned EntryW = BeatW + 2;
+  localparam int unsigned SeqW = 8;
+  localparam int unsigned LevelW = $clog2(MAX_WIDTH + 1);
+
+  // Every build keeps 128 slots, which must hold the lead of the long frame.
+  if (MAX_STAGGER + 3 > RingSlots) begin : g_stagger_check
+    $error("MAX_STAGGER exceeds the ring");
+  end
+
+  // Short lines end at the next marker and the frame context comes with the
+  // frame event, so eol and ctx of a short beat are not needed.
+  logic sht_unused;
+  assign sht_unused = ^{sht_i.eol, sht_i.ctx};
+
+  // RING WRITER
+  logic slot_avail;
+  logic [SeqW-1:0] alloc_seq;
+  logic drop_lines;
+  logic kill_open;
+  logic frame_start;
+  logic frame_ok;
+  logic [CtxW-1:0] frame_ctx;
+  logic line_alloc;
+  logic open_valid;
+  logic [SeqW-1:0] open_seq;
+  logic line_bad;
+  logic [SeqW-1:0] line_bad_seq;
+  logic rsp_bad;
+  logic [SeqW-1:0] rsp_bad_seq;
+  logic [CtxW-1:0] rsp_bad_ctx;
+  logic [SeqW-1:0] done_seq;
+
+  inu_stg_wr #(
+      .IN_BITS(IN_BITS),
+      .PITCH  (Pitch)
+  ) u_wr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ring_base_i   (ring_base_i),
+      .lng_valid_i   (lng_valid_i),
+      .lng_i         (lng_i),
+      .lng_ready_o   (lng_ready_o),
+      .lng_abort_i   (lng_abort_i),
+      .slot_avail_i  (slot_avail),
+      .alloc_seq_i   (alloc_seq),
+      .drop_lines_i  (drop_lines),
+      .kill_open_i   (kill_open),
+      .frame_start_o (frame_start),
+      .frame_ok_o    (frame_ok),
+      .frame_ctx_o   (frame_ctx),
+      .line_alloc_o  (line_alloc),
+      .open_valid_o  (open_valid),
+      .open_seq_o    (open_seq),
+      .line_bad_o    (line_bad),
+      .line_bad_seq_o(line_bad_seq),
+      .rsp_bad_o     (rsp_bad),
+      .rsp_bad_seq_o (rsp_bad_seq),
+      .rsp_bad_ctx_o (rsp_bad_ctx),
+      .done_seq_o    (done_seq),
+      .wr_req_valid_o(wr_req_valid_o),
+      .wr_req_o      (wr_req_o),
+      .wr_req_ready_i(wr_req_ready_i),
+      .wr_pop_i      (wr_pop_i),
+      .wr_dat_o      (wr_dat_o),
+      .wr_rsp_valid_i(wr_rsp_valid_i),
+      .wr_rsp_err_i  (wr_rsp_err_i)
+  );
+
+  // FRAME QUEUES AND SLOTS
+  logic head_valid;
+  logic [CtxW-1:0] head_ctx;
+  logic head_paired;
+  logic [SeqW-1:0] head_first;
+  logic [RowW-1:0] head_lines;
+  logic head_closed;
+  logic [SeqW-1:0] look_seq;
+  logic look_bad;
+  logic look_closed;
+  logic look_done;
+  logic read_start;
+  logic skip;
+  logic [SeqW-1:0] skip_seq;
+  logic ret;
+  logic [SeqW-1:0] ret_seq;
+  logic frame_end;
+  logic [RowW-1:0] frame_end_line;
+
+  inu_stg_queue u_queue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fev_i           (fev_i),
+      .frame_start_i   (frame_start),
+      .frame_ok_i      (frame_ok),
+      .frame_ctx_i     (frame_ctx),
+      .line_alloc_i    (line_alloc),
+      .open_valid_i    (open_valid),
+      .open_seq_i      (open_seq),
+      .line_bad_i      (line_bad),
+      .line_bad_seq_i  (line_bad_seq),
+      .rsp_bad_i       (rsp_bad),
+      .rsp_bad_seq_i   (rsp_bad_seq),
+      .done_seq_i      (done_seq),
+      .slot_avail_o    (slot_avail),
+      .alloc_seq_o     (alloc_seq),
+      .drop_lines_o    (drop_lines),
+      .kill_open_o     (kill_open),
+      .head_valid_o    (head_valid),
+      .head_ctx_o      (head_ctx),
+      .head_paired_o   (head_paired),
+      .head_first_o    (head_first),
+      .head_lines_o    (head_lines),
+      .head_closed_o   (head_closed),
+      .look_seq_i      (look_seq),
+      .look_bad_o      (look_bad),
+      .look_closed_o   (look_closed),
+      .look_done_o     (look_done),
+      .read_start_i    (read_start),
+      .skip_i          (skip),
+      .skip_seq_i      (skip_seq),
+      .ret_i           (ret),
+      .ret_seq_i       (ret_seq),
+      .frame_end_i     (frame_end),
+      .frame_end_line_i(frame_end_line)
+  );
+
+  // RING READER
+  logic desc_valid;
+  logic desc_absent;
+  logic desc_pop;
+  logic lng_valid;
+  logic [BeatW-1:0] lng_data;
+  logic lng_err;
+  logic lng_pop;
+  logic rd_err;
+  logic [CtxW-1:0] rd_err_ctx;
+
+  inu_stg_rd #(
+      .IN_BITS(IN_BITS),
+      .PITCH  (Pitch)
+  ) u_rd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ctx_cfg_i       (ctx_cfg_i),
+      .ring_base_i     (ring_base_i),
+      .head_valid_i    (head_valid),
+      .head_ctx_i      (head_ctx),
+      .head_paired_i   (head_paired),
+      .head_first_i    (head_first),
+      .head_lines_i    (head_lines),
+      .head_closed_i   (head_closed),
+      .look_seq_o      (look_seq),
+      .look_bad_i      (look_bad),
+      .look_closed_i   (look_closed),
+      .look_done_i     (look_done),
+      .read_start_o    (read_start),
+      .skip_o          (skip),
+      .skip_seq_o      (skip_seq),
+      .ret_o           (ret),
+      .ret_seq_o       (ret_seq),
+      .frame_end_i     (frame_end),
+      .frame_end_line_o(frame_end_line),
+      .rd_req_valid_o  (rd_req_valid_o),
+      .rd_req_o        (rd_req_o),
+      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_dat_valid_i  (rd_dat_valid_i),
+      .rd_dat_i        (rd_dat_i),
+      .desc_valid_o    (desc_valid),
+      .desc_absent_o   (desc_absent),
+      .desc_pop_i      (desc_pop),
+      .lng_valid_o     (lng_valid),
+      .lng_data_o      (lng_data),
+      .lng_err_o       (lng_err),
+      .lng_pop_i       (lng_pop),
+      .err_o           (rd_err),
+      .err_ctx_o       (rd_err_ctx)
+  );
+
+  // SHORT FIFO
+  logic [LevelW-1:0] level;
+  logic sht_push;
+  logic sht_head_valid;
+  logic [EntryW-1:0] sht_head;
+  logic sht_pop;
+
+  // One entry stays free for a start of frame, so a new short frame is not
+  // refused after its frame event has been queued.
+  assign sht_ready_o = sht_i.sof ? (level < LevelW'(MAX_WIDTH)) : (level < LevelW'(MAX_WIDTH - 1));
+  assign sht_push = sht_valid_i && sht_ready_o;
+
+  inu_stg_sfifo #(
+      .DEPTH(MAX_WIDTH),
+      .WIDTH(EntryW)
+  ) u_sfifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(sht_push),
+      .push_data_i({
+        sht_i.sof, sht_i.sol || sht_i.sof, sht_i.pix[1][IN_BITS-1:0], sht_i.pix[0][IN_BITS-1:0]
+      }),
+      .pop_i(sht_pop),
+      .head_valid_o(sht_head_valid),
+      .head_data_o(sht_head),
+      .level_o(level)
+  );
+
+  assign sfifo_level_o = ColW'(level);
+
+  // JOIN
+  inu_stg_join #(
+      .IN_BITS(IN_BITS)
+  ) u_join (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctx_cfg_i    (ctx_cfg_i),
+      .sht_valid_i  (sht_head_valid),
+      .sht_i        (sht_head),
+      .sht_pop_o    (sht_pop),
+      .head_valid_i (head_valid),
+      .head_ctx_i   (head_ctx),
+      .head_paired_i(head_paired),
+      .desc_valid_i (desc_valid),
+      .desc_absent_i(desc_absent),
+      .desc_pop_o   (desc_pop),
+      .lng_valid_i  (lng_valid),
+      .lng_data_i   (lng_data),
+      .lng_err_i    (lng_err),
+      .lng_pop_o    (lng_pop),
+      .frame_end_o  (frame_end),
+      .pair_valid_o (pair_valid_o),
+      .pair_o       (pair_o),
+      .pair_ready_i (pair_ready_i)
+  );
+
+  // RING ERRORS
+  // Pending errors are kept per context, so two in one cycle merge and
+  // leave one a cycle.
+  logic [CtxN-1:0] err_pend_q;
+  logic [CtxN-1:0] err_pend_d;
+  inu_err_evt_t err_q;
+
+  always_comb begin
+    err_pend_d = err_pend_q;
+    for (int i = 0; i < CtxN; i++) begin
+      if (err_pend_q[i] && (err_q.ctx == CtxW'(i)) && err_q.valid) begin
+        err_pend_d[i] = 1'b0;
+      end
+    end
+    if (rsp_bad) begin
+      err_pend_d[rsp_bad_ctx] = 1'b1;
+    end
+    if (rd_err) begin
+      err_pend_d[rd_err_ctx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_pend_q <= '0;
+      err_q <= '0;
+    end else begin
+      err_pend_q <= err_pend_d;
+      err_q <= '0;
+      for (int i = CtxN - 1; i >= 0; i--) begin
+        if (err_pend_q[i] && !(err_q.valid && err_q.ctx == CtxW'(i))) begin
+          err_q.valid <= 1'b1;
+          err_q.ctx   <= CtxW'(i);
+          err_q.bits  <= inu_err_t'(1) << ERR_RING;
+        end
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  `INU_ASSERT(sfifo_level_bound, level <= LevelW'(MAX_WIDTH))
+  `INU_COVER(cover_short_refused, sht_valid_i && !sht_ready_o)
+  `INU_COVER(cover_long_refused, lng_valid_i && !lng_ready_o)
+  `INU_COVER(cover_cut_frame_release, frame_end && (frame_end_line < head_lines))
+  `INU_COVER(cover_bad_line_skipped, skip)
+  `INU_COVER(cover_ring_error, err_o.valid)
+
+endmodule

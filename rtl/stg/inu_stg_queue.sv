@@ -1,0 +1,350 @@
+// Long-frame and short-frame queues and the state of the 128 ring slots.
+module inu_stg_queue
+  import inu_pkg::*;
+#(
+    localparam int unsigned SeqW = 8
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input inu_fev_t fev_i,
+
+    // ring writer
+    input  logic            frame_start_i,
+    input  logic            frame_ok_i,
+    input  logic [CtxW-1:0] frame_ctx_i,
+    input  logic            line_alloc_i,
+    input  logic            open_valid_i,
+    input  logic [SeqW-1:0] open_seq_i,
+    input  logic            line_bad_i,
+    input  logic [SeqW-1:0] line_bad_seq_i,
+    input  logic            rsp_bad_i,
+    input  logic [SeqW-1:0] rsp_bad_seq_i,
+    input  logic [SeqW-1:0] done_seq_i,
+    output logic            slot_avail_o,
+    output logic [SeqW-1:0] alloc_seq_o,
+    output logic            drop_lines_o,
+    output logic            kill_open_o,
+
+    // head of the short-frame queue and its long frame
+    output logic            head_valid_o,
+    output logic [CtxW-1:0] head_ctx_o,
+    output logic            head_paired_o,
+    output logic [SeqW-1:0] head_first_o,
+    output logic [RowW-1:0] head_lines_o,
+    output logic            head_closed_o,
+
+    // slot status for the ring reader
+    input  logic [SeqW-1:0] look_seq_i,
+    output logic            look_bad_o,
+    output logic            look_closed_o,
+    output logic            look_done_o,
+    input  logic            read_start_i,
+    input  logic            skip_i,
+    input  logic [SeqW-1:0] skip_seq_i,
+    input  logic            ret_i,
+    input  logic [SeqW-1:0] ret_seq_i,
+
+    // end of the head frame at the join
+    input logic            frame_end_i,
+    input logic [RowW-1:0] frame_end_line_i
+);
+
+  `include "inu_assert.svh"
+
+  localparam int unsigned Slots = RingSlots;
+  localparam int unsigned IdxW = SeqW - 1;
+  localparam int unsigned SfqN = 4;
+  localparam int unsigned SfqW = 2;
+
+  typedef struct packed {
+    logic [SeqW-1:0] first;
+    logic [RowW-1:0] lines;
+    logic closed;
+    logic released;
+    logic paired;
+  } lng_entry_t;
+
+  // LONG-FRAME QUEUE, one entry per context
+  lng_entry_t [CtxN-1:0] lng_q;
+  lng_entry_t [CtxN-1:0] lng_d;
+  logic [CtxW-1:0] latest_q;
+  logic [CtxW-1:0] latest_d;
+  logic latest_valid_q;
+  logic [CtxN-1:0] rel_pend_q;
+  logic [CtxN-1:0] rel_pend_d;
+  // A release keeps its own range of slots, so the entry can take a new
+  // frame before the walk is done.
+  logic [CtxN-1:0][SeqW-1:0] rel_seq_q;  // next slot to mark
+  logic [CtxN-1:0][SeqW-1:0] rel_seq_d;
+  logic [CtxN-1:0][SeqW-1:0] rel_end_q;  // first slot past the frame
+  logic [CtxN-1:0][SeqW-1:0] rel_end_d;
+  logic rel_again;
+
+  // SHORT-FRAME QUEUE
+  logic [SfqN-1:0][CtxW:0] sfq_q;
+  logic [SfqW:0] sfq_count_q;
+  logic [SfqW-1:0] sfq_rd_q;
+  logic [SfqW-1:0] sfq_wr_q;
+  logic sfq_push;
+  logic [CtxW:0] sfq_entry;
+  logic [CtxW-1:0] head_ctx;
+
+  // SLOTS
+  logic [Slots-1:0] bad_q;
+  logic [Slots-1:0] freeable_q;
+  logic [SeqW-1:0] alloc_q;
+  logic [SeqW-1:0] free_q;
+  logic [SeqW-1:0] used;
+  logic advance;
+
+  logic fev_close;
+  logic fev_release;
+  logic end_latest;
+
+  assign fev_close = (fev_i.kind == FEV_LNG_CLOSE);
+  assign fev_release = (fev_i.kind == FEV_LNG_RELEASE);
+  assign head_ctx = sfq_q[sfq_rd_q][CtxW:1];
+  assign end_latest = frame_end_i && sfq_q[sfq_rd_q][0] && (head_ctx == latest_q);
+
+  // WRITER CONTROLS
+  assign used = alloc_q - free_q;
+  assign slot_avail_o = !used[SeqW-1];
+  assign alloc_seq_o = alloc_q;
+  assign drop_lines_o = !latest_valid_q || lng_q[latest_q].closed || lng_q[latest_q].released ||
+                        fev_close || fev_release || end_latest;
+  assign kill_open_o = !latest_valid_q || lng_q[latest_q].released || fev_release || end_latest;
+
+  // FRAME EVENTS AND RELEASES
+  logic walk;
+  logic [CtxW-1:0] walk_ctx;
+  logic walk_mark;
+  logic [SeqW-1:0] walk_seq;
+
+  always_comb begin
+    walk = 1'b0;
+    walk_ctx = '0;
+    for (int i = CtxN - 1; i >= 0; i--) begin
+      if (rel_pend_q[i]) begin
+        walk = 1'b1;
+        walk_ctx = CtxW'(i);
+      end
+    end
+    walk_mark = walk && (rel_seq_q[walk_ctx] != rel_end_q[walk_ctx]);
+    walk_seq  = rel_seq_q[walk_ctx];
+  end
+
+  always_comb begin
+    lng_d = lng_q;
+    latest_d = latest_q;
+    rel_pend_d = rel_pend_q;
+    rel_seq_d = rel_seq_q;
+    rel_end_d = rel_end_q;
+    rel_again = 1'b0;
+    sfq_push = 1'b0;
+    sfq_entry = '0;
+
+    // walker step
+    if (walk) begin
+      if (walk_mark) begin
+        rel_seq_d[walk_ctx] = rel_seq_q[walk_ctx] + 1'b1;
+      end else begin
+        rel_pend_d[walk_ctx] = 1'b0;
+      end
+    end
+
+    // end of the frame at the join
+    if (frame_end_i && sfq_q[sfq_rd_q][0]) begin
+      lng_d[head_ctx].closed = 1'b1;
+      lng_d[head_ctx].released = 1'b1;
+      rel_again = rel_again || rel_pend_q[head_ctx];
+      rel_pend_d[head_ctx] = 1'b1;
+      rel_seq_d[head_ctx] = lng_q[head_ctx].first +
+          SeqW'((frame_end_line_i < lng_q[head_ctx].lines) ? frame_end_line_i :
+                                                              lng_q[head_ctx].lines);
+      rel_end_d[head_ctx] = lng_q[head_ctx].first + SeqW'(lng_q[head_ctx].lines);
+    end
+
+    // frame events, ahead of a beat of the same cycle
+    unique case (fev_i.kind)
+      FEV_LNG_CLOSE: begin
+        lng_d[latest_q].closed = 1'b1;
+      end
+      FEV_LNG_RELEASE: begin
+        if (latest_valid_q && !lng_q[latest_q].released) begin
+          lng_d[latest_q].closed = 1'b1;
+          lng_d[latest_q].released = 1'b1;
+          rel_again = rel_again || rel_pend_q[latest_q];
+          rel_pend_d[latest_q] = 1'b1;
+          rel_seq_d[latest_q] = lng_q[latest_q].first;
+          rel_end_d[latest_q] = lng_q[latest_q].first + SeqW'(lng_q[latest_q].lines);
+        end
+      end
+      FEV_SHT_PAIR: begin
+        lng_d[latest_q].paired = 1'b1;
+        sfq_push = 1'b1;
+        sfq_entry = {latest_q, 1'b1};
+      end
+      FEV_SHT_ABSENT: begin
+        sfq_push  = 1'b1;
+        sfq_entry = {fev_i.ctx, 1'b0};
+      end
+      default: ;
+    endcase
+
+    // A new long frame ends the previous one, which can no longer be paired.
+    if (frame_start_i) begin
+      if (latest_valid_q) begin
+        lng_d[latest_q].closed = 1'b1;
+        if (!lng_d[latest_q].paired && !lng_d[latest_q].released) begin
+          lng_d[latest_q].released = 1'b1;
+          rel_again = rel_again || rel_pend_q[latest_q];
+          rel_pend_d[latest_q] = 1'b1;
+          rel_seq_d[latest_q] = lng_q[latest_q].first;
+          rel_end_d[latest_q] = lng_q[latest_q].first + SeqW'(lng_q[latest_q].lines);
+        end
+      end
+      latest_d = frame_ctx_i;
+      lng_d[frame_ctx_i].first = alloc_q;
+      lng_d[frame_ctx_i].lines = '0;
+      lng_d[frame_ctx_i].closed = !frame_ok_i;
+      lng_d[frame_ctx_i].released = 1'b0;
+      lng_d[frame_ctx_i].paired = 1'b0;
+    end
+    if (line_alloc_i) begin
+      lng_d[latest_d].lines = lng_d[latest_d].lines + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lng_q <= '0;
+      latest_q <= '0;
+      latest_valid_q <= 1'b0;
+      rel_pend_q <= '0;
+      rel_seq_q <= '0;
+      rel_end_q <= '0;
+    end else begin
+      lng_q <= lng_d;
+      latest_q <= latest_d;
+      rel_pend_q <= rel_pend_d;
+      rel_seq_q <= rel_seq_d;
+      rel_end_q <= rel_end_d;
+      if (frame_start_i) begin
+        latest_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // SHORT-FRAME QUEUE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sfq_q <= '0;
+      sfq_count_q <= '0;
+      sfq_rd_q <= '0;
+      sfq_wr_q <= '0;
+    end else begin
+      if (sfq_push) begin
+        sfq_q[sfq_wr_q] <= sfq_entry;
+        sfq_wr_q <= sfq_wr_q + 1'b1;
+      end
+      if (frame_end_i) begin
+        sfq_rd_q <= sfq_rd_q + 1'b1;
+      end
+      sfq_count_q <= sfq_count_q + (SfqW + 1)'(sfq_push) - (SfqW + 1)'(frame_end_i);
+    end
+  end
+
+  assign head_valid_o = (sfq_count_q != '0);
+  assign head_ctx_o = head_ctx;
+  assign head_paired_o = sfq_q[sfq_rd_q][0];
+  assign head_first_o = lng_q[head_ctx].first;
+  assign head_lines_o = lng_q[head_ctx].lines;
+  assign head_closed_o = lng_q[head_ctx].closed;
+
+  // SLOT TABLE
+  // Marks name a slot by its index, so the wrap bit of the sequence is not needed.
+  logic seq_unused;
+  assign seq_unused = line_bad_seq_i[SeqW-1] ^ rsp_bad_seq_i[SeqW-1];
+
+  logic [SeqW-1:0] done_dist;
+
+  assign advance = freeable_q[free_q[IdxW-1:0]] && (used != '0);
+  assign done_dist = done_seq_i - look_seq_i;
+  assign look_bad_o = bad_q[look_seq_i[IdxW-1:0]];
+  assign look_closed_o = !(open_valid_i && (open_seq_i == look_seq_i));
+  assign look_done_o = (done_dist != '0) && !done_dist[SeqW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_q <= '0;
+      freeable_q <= '0;
+      alloc_q <= '0;
+      free_q <= '0;
+    end else begin
+      if (line_alloc_i) begin
+        alloc_q <= alloc_q + 1'b1;
+        bad_q[alloc_q[IdxW-1:0]] <= 1'b0;
+      end
+      if (line_bad_i) begin
+        bad_q[line_bad_seq_i[IdxW-1:0]] <= 1'b1;
+      end
+      if (rsp_bad_i) begin
+        bad_q[rsp_bad_seq_i[IdxW-1:0]] <= 1'b1;
+      end
+      if (advance) begin
+        free_q <= free_q + 1'b1;
+        freeable_q[free_q[IdxW-1:0]] <= 1'b0;
+      end
+      if (walk_mark) begin
+        freeable_q[walk_seq[IdxW-1:0]] <= 1'b1;
+      end
+      if (skip_i) begin
+        freeable_q[skip_seq_i[IdxW-1:0]] <= 1'b1;
+      end
+      if (ret_i) begin
+        freeable_q[ret_seq_i[IdxW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  function automatic logic in_use(input logic [SeqW-1:0] seq, input logic [SeqW-1:0] free_seq,
+                                  input logic [SeqW-1:0] used_slots);
+    logic [SeqW-1:0] offset;
+    offset = seq - free_seq;
+    return offset < used_slots;
+  endfunction
+
+`ifndef SYNTHESIS
+  // One bit a slot records a read of its line since the slot was taken.
+  logic [Slots-1:0] read_once_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_once_q <= '0;
+    end else begin
+      if (line_alloc_i) begin
+        read_once_q[alloc_q[IdxW-1:0]] <= 1'b0;
+      end
+      if (read_start_i) begin
+        read_once_q[look_seq_i[IdxW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  `INU_ASSERT(line_read_once, !(read_start_i && read_once_q[look_seq_i[IdxW-1:0]]))
+`endif
+
+  `INU_ASSERT(alloc_of_free_slot, !(line_alloc_i && !slot_avail_o))
+  `INU_ASSERT(alloc_slot_not_freeable, !(line_alloc_i && freeable_q[alloc_q[IdxW-1:0]]))
+  `INU_ASSERT(read_after_write_response,
+              !(read_start_i && !(look_done_o && !look_bad_o && look_closed_o)))
+  `INU_ASSERT(read_of_used_slot, !(read_start_i && !in_use(look_seq_i, free_q, used)))
+  `INU_ASSERT(skip_of_used_slot, !(skip_i && !in_use(skip_seq_i, free_q, used)))
+  `INU_ASSERT(return_of_used_slot, !(ret_i && !in_use(ret_seq_i, free_q, used)))
+  `INU_ASSERT(walk_of_used_slot, !(walk_mark && !in_use(walk_seq, free_q, used)))
+  `INU_ASSERT(sfq_no_overflow, !(sfq_push && (sfq_count_q == (SfqW + 1)'(SfqN))))
+  `INU_ASSERT(sfq_no_underflow, !(frame_end_i && (sfq_count_q == '0)))
+  `INU_ASSERT(release_not_stacked, !rel_again)
+
+endmodule
