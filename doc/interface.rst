@@ -136,7 +136,7 @@ Input stream
 
 Every beat holds two horizontally adjacent pixels of one exposure. Lines are even in width and start on an even column, so each beat holds one green pixel and one red or blue pixel. ``s_axis_tready_o`` is high in every cycle outside reset, and a beat with ``s_axis_tvalid_i`` high is taken in that cycle. Beats of the two exposures may interleave in any way, and each exposure is tracked on its own.
 
-The long exposure must lead. Long line n+S must start before short line n starts, where S is the committed ``STAGGER`` of the frame (0 to ``MAX_STAGGER``), and ``STAGGER`` + 2 must be less than ``HEIGHT``. At a short start of frame the long frame in progress must have received between S and S + 2 lines. A ring line is read only once the whole long line and all its write responses are in, so that a line found bad is absent as a whole. Lines of one exposure are sent whole, so at stagger 0 long line n ends before short line n starts. A long line that arrives later than that is tolerated as long as the short FIFO can hold the short beats that wait for it (``MAX_WIDTH`` beats less the output backlog).
+The long exposure must lead. Long line n+S must start before short line n starts, where S is the committed ``STAGGER`` of the frame (0 to ``MAX_STAGGER``), and ``STAGGER`` + 2 must be less than ``HEIGHT``. At a short start of frame the long frame in progress must have received between S and S + 2 lines. A ring line is read only once the whole long line and all its write responses are in, so that a line found bad is absent as a whole. At stagger 0, long line n should therefore end before short line n starts. A long line that arrives later than that is tolerated as long as the short FIFO can hold the short beats that wait for it (``MAX_WIDTH`` beats less the output backlog).
 
 No horizontal blanking is needed. Long starts of frame must be at least 1,300 cycles apart (see Configuration and shadowing). The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
 
