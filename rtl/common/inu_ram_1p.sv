@@ -12,17 +12,40 @@ module inu_ram_1p #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  // BEHAVIOURAL MODEL
-  logic [WIDTH-1:0] mem_q[DEPTH];
+`ifdef INU_ASAP7_MACROS
+  // Arrays past 4,096 bits go to ASAP7 macros in synthesis, because the flow refuses larger
+  // inferred memories. Smaller ones stay in flops.
+  localparam int unsigned MacroMinBits = 4097;
+  if (DEPTH * WIDTH >= MacroMinBits) begin : g_macro
+    inu_ram_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .clk_i  (clk_i),
+        .en_i   (en_i),
+        .we_i   (we_i),
+        .addr_i (addr_i),
+        .wdata_i(wdata_i),
+        .rdata_o(rdata_o)
+    );
+  end else begin : g_flops
+`else
+  begin : g_model
+`endif
 
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_o <= mem_q[addr_i];
+    // BEHAVIOURAL MODEL
+    logic [WIDTH-1:0] mem_q[DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_o <= mem_q[addr_i];
+        end
       end
     end
+
   end
 
 endmodule
