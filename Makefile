@@ -16,21 +16,21 @@ params = -GMAX_WIDTH=$(word 1,$(subst _, ,$(1))) -GIN_BITS=$(word 2,$(subst _, ,
 
 all: lint elab test
 
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint verilator $$b"; \
-	  verilator --lint-only -Wall -DSYNTHESIS lint/verilator.vlt -f $(FLIST) --top-module $(TOP) $(call params,$$b); \
-	  verilator --lint-only -Wall lint/verilator.vlt -f $(FLIST) --top-module $(TOP) $(call params,$$b); \
-	  echo "lint slang $$b"; \
-	  slang -q -f $(FLIST) --top $(TOP) $(call params,$$b); \
-	done
+lint: $(addprefix lint-,$(BUILDS))
 
-elab:
+# The second Verilator run drops the assertions as synthesis does. Signals read only by
+# assertions are then unused, so that run waives UNUSEDSIGNAL; the first run checks them.
+lint-%:
+	@echo "lint $*"
+	verilator --lint-only -Wall lint/verilator.vlt -f $(FLIST) --top-module $(TOP) $(call params,$*)
+	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -DSYNTHESIS lint/verilator.vlt -f $(FLIST) --top-module $(TOP) $(call params,$*)
+	slang -q -f $(FLIST) --top $(TOP) $(call params,$*)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  scripts/elab.sh $(TOP) "$(call params,$$b)" $(BUILD)/elab/$$b.log; \
-	done
+	scripts/elab.sh $(TOP) "$(call params,$*)" $(BUILD)/elab/$*.log
 
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS)
