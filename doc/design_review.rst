@@ -17,39 +17,39 @@ First review
    * - R1. A 64x8 frame with DY = +64 reads a reference row about 150 cycles after the previous frame wrote it, ahead of the write response, and gets stale data. The same at DY = 0 on frames of four rows or fewer.
      - high
      - A read of reference row r waits until every burst of rows 0 to r of the writing frame has its write response.
-     - TBD
+     - ``tnr_offsets`` and ``tnr_static`` (DY = +64 and 0 on 64x8 frames, write responses 450 cycles late), the memory model's check that no read passes a pending write response, and the R1 scenarios of the ``inu_tnr`` unit test
    * - R2. At 64x8 and stagger 0 the join starts a frame after the next long start of frame has committed new settings, so the merge scales frame f by frame f+1's ratio.
      - high
      - Three frame contexts, allocated at each long start of frame, the index carried on every beat.
-     - TBD
+     - ``regs_b2b`` (settings changed on each of eight back-to-back frames)
    * - R3. An auto-exposure change of the noise model decodes a static reference with the wrong compander, leaving a bias of about 0.7 sigma. A WIDTH change reads the wrong rows.
      - high
      - Each reference buffer keeps the settings it was written with. Decoding and the difference use them. A change of WIDTH, HEIGHT or base bypasses the filter.
-     - TBD
+     - ``comp_change``, ``width_change`` and ``tnr_bypass``
    * - R4. Pairing by queue order: one missing short frame pairs every later short frame with the wrong long frame, and the ring overflows every frame.
      - high
      - Pairing by timing. The partner holds S to S + 2 lines at the short start of frame, older entries are released, and a frame with no partner is joined as absent.
-     - TBD
+     - ``missing_short``, ``missing_long`` and ``enable_between``
    * - R5. An output stall of 5,000 cycles drops 1,032 single beats, and a join that counts pops per line stays misaligned in every later frame.
      - high
      - Start-of-line and start-of-frame markers in the short FIFO. An overflow drops the rest of its line, and the join takes structure from the markers.
-     - TBD
+     - ``stall_overflow`` (output stall). The variant with a memory stall is not written yet.
    * - R6. At 3840 and stagger 0 the round trip of a cut frame's last line and the two-row flush together overflow a 2,048-beat short FIFO.
      - high
      - Long-first order is required, and the short FIFO holds ``MAX_WIDTH`` beats.
-     - TBD
+     - ``cut_3840`` (exact match after the cut, no overflow). The short FIFO's peak is not yet read back in that case.
    * - R7. Dividing 144 zone sums at the end of a frame outlasts tiny frames, and a lock set during the divide lets a half-read bank be replaced.
      - medium
      - Banks publish at the end of frame with no finishing pass, valid bits clear on first touch, averages divide on read, the lock is checked at publish time.
-     - TBD
+     - ``stats_b2b``, ``stats_lock`` and the ``inu_stat`` unit test
    * - R8. In the ``MAX_STAGGER`` 8 build, 16 ring slots cannot cover the write-then-read round trip of 64-pixel lines.
      - medium
      - 128 slots in every build, and a slot is freed when its last read data return.
-     - TBD
+     - ``max_stagger8_dense``
    * - R9. Two 3840-wide exposures at 4K60 line timing exceed the input port by 15%.
      - medium
      - Listed as a known issue with the port's 52 frames a second. The bandwidth target is measured at 4K60 line timing at the widest width the port carries, and at 3840 at the densest timing with the memory at 65%.
-     - TBD
+     - ``bw_4k60`` and ``bw_3840_dense``, and the known-issues list
 
 Second review
 -------------
@@ -65,20 +65,20 @@ Second review
    * - S1. At stagger 16 and 2,160 lines a lost short frame leaves its long frame unread. It fills all 128 slots, the next long frame finds no slot, and no later frame ever pairs.
      - high
      - A long frame that receives more than S + 2 lines unpaired is released at once with its slots and context, and its remaining lines are discarded.
-     - TBD
+     - ``lost_short_tall`` (64x160 frames, stagger 16, a lost short frame, then exact frames)
    * - S2. At ratio 16 the merged noise above the knee is at least four times the single curve's sigma, so static highlights look like motion, or real motion in the long region leaves trails.
      - medium
      - A second difference scale for the temporal and spatial filters, interpolated from the pixel's code across ``NR_CKNEE`` with slope ``NR_CSLOPE``.
-     - TBD
+     - ``tnr_moving`` and ``snr_edges`` check the interpolated scale bit for bit. No run measures the noise effect in highlights.
    * - S3. With the spatial filter off, a frame cut short has no beat left to carry end of frame and its error flag, and its context is never freed.
      - high
      - The join holds the last beat of each line until the next marker shows whether it ends the frame, or releases it at once on line ``HEIGHT`` - 1.
-     - TBD
+     - ``cut_frame`` (cuts with the spatial filter off and on)
    * - S4. A WIDTH change moves the ring's slot pitch, so the new long frame overwrites unread lines of the old one.
      - high
      - The ring pitch is fixed by ``MAX_WIDTH`` and ``IN_BITS``. Only the reference buffers follow ``WIDTH``.
-     - TBD
+     - ``width_change_ring`` (stagger 64, WIDTH 256 to 128 and back on dense frames)
    * - S5. A long frame released unpaired never frees its context. Three such losses hold every context and disable the long exposure until reset.
      - high
      - A released long frame frees its context at once. An unpaired short frame takes a new context from the committed set.
-     - TBD
+     - ``lost_short_many`` (four lost short frames, then exact frames)
