@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants of dv/mutants/mutants.tsv.
+
+draw: picks lines with shuf across the eight units, half in control logic, and writes the
+      table (deliberate test bugs). An existing table only grows.
+run:  applies each row to a copy of the tree and runs the row's test there. A kill is a test
+      failure; a build error or a wall-clock time-out is not.
+"""
+import argparse
+import concurrent.futures as cf
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WORK = os.path.join(ROOT, "build", "mutants")
+HEADER = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+UNITS = ["rx", "stg", "mem", "mrg", "tnr", "snr", "stat", "csr"]
+QUOTA = {"rx": 4, "stg": 4, "mem": 3, "mrg": 4, "tnr": 4, "snr": 4, "stat": 3, "csr": 4}
+SEED = "inuvik-mutants"
+TIMEOUT = 1200
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r" >= ", " > "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|state|cnt|count|ptr|last|sof|eol|eof|sol|full|empty|busy|pend|hold|free|"
+    r"alloc|err|done|start|flush|pop|push|req|take|fire|lock|apply|commit|drop|bypass|grant|"
+    r"open|close|release|pair|absent|stall|advance", re.I)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|"
+                  r"typedef|function|endfunction|return|assert|cover|\$|begin|end\b|case|"
+                  r"endcase|default|generate|genvar|for\b|initial|always)")
+
+
+def mutate(text):
+    for pattern, repl in OPERATORS:
+        # Nonblocking assignments use <= too; only the right-hand side is mutated.
+        head, sep, tail = text.partition("<=") if "<=" in text and pattern not in ("==",) else (
+            "", "", text)
+        target = tail if sep else text
+        new, n = re.subn(pattern, repl, target, count=1)
+        if n:
+            return (head + sep + new) if sep else new
+    return None
+
+
+def candidates(unit):
+    rows = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl", unit))):
+        if not name.endswith(".sv"):
+            continue
+        rel = f"rtl/{unit}/{name}"
+        lines = open(os.path.join(ROOT, rel)).read().splitlines()
+        for num, text in enumerate(lines, 1):
+            code = text.split("//")[0].rstrip()
+            if not code.strip() or SKIP.match(code) or "INU_" in code:
+                continue
+            new = mutate(code)
+            if new is None or new == code:
+                continue
+            kind = "control" if CONTROL.search(code) else "data"
+            rows.append((rel, num, code, new, kind))
+    return rows
+
+
+def shuf(items, count, salt):
+    if not items or count <= 0:
+        return []
+    keyed = "\n".join(str(i) for i in range(len(items))) + "\n"
+    src = os.path.join(WORK, f"seed_{salt}")
+    os.makedirs(WORK, exist_ok=True)
+    with open(src, "wb") as f:
+        f.write((SEED + salt).encode() * 4096)
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={src}"], input=keyed,
+                         capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(i)] for i in out]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    rows = []
+    for line in open(TABLE).read().splitlines()[1:]:
+        if line.strip():
+            rows.append(dict(zip(HEADER, line.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as f:
+        f.write("\t".join(HEADER) + "\n")
+        for r in rows:
+            f.write("\t".join(str(r[h]) for h in HEADER) + "\n")
+
+
+def draw(units):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    have = {u: sum(1 for r in rows if r["unit"] == u) for u in UNITS}
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    for unit in units:
+        need = QUOTA[unit] - have[unit]
+        if need <= 0:
+            continue
+        pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+        control = [c for c in pool if c[4] == "control"]
+        data = [c for c in pool if c[4] == "data"]
+        pick = shuf(control, (need + 1) // 2, unit + "c") + shuf(data, need // 2, unit + "d")
+        for rel, num, old, new, kind in pick:
+            rows.append({"id": next_id, "unit": unit, "kind": kind, "file": rel, "line": num,
+                         "old": old.strip(), "new": new.strip(), "test": f"unit/{unit}"})
+            next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in the table")
+
+
+def run_one(row):
+    out = os.path.join(WORK, f"m{int(row['id']):02d}")
+    shutil.rmtree(out, ignore_errors=True)
+    os.makedirs(out)
+    for part in ("rtl", "dv", "scripts", "lint"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(out, part),
+                        ignore=shutil.ignore_patterns("__pycache__"))
+    path = os.path.join(out, row["file"])
+    lines = open(path).read().split("\n")
+    num = int(row["line"])
+    if num > len(lines) or row["old"] not in lines[num - 1]:
+        return row, "line gone"
+    lines[num - 1] = lines[num - 1].replace(row["old"], row["new"], 1)
+    open(path, "w").write("\n".join(lines))
+    try:
+        p = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", row["test"],
+                            "--jobs", "1"], cwd=out, capture_output=True, text=True,
+                           timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row, "timeout (not a kill)"
+    text = p.stdout + p.stderr
+    m = re.search(r"^(\d+) passed, (\d+) failed", text, re.M)
+    if not m or int(m.group(1)) + int(m.group(2)) == 0:
+        return row, "no result (not a kill)"
+    if int(m.group(2)) == 0:
+        return row, "survived"
+    if re.search(r"FAIL\s+\S+.*build (error|timed out)", text):
+        return row, "build error (not a kill)"
+    if re.search(r"FAIL\s+\S+.*simulation timed out", text):
+        return row, "timeout (not a kill)"
+    return row, "killed"
+
+
+def run(units, jobs):
+    rows = [r for r in read_table() if r["unit"] in units]
+    if not rows:
+        print("no mutants selected")
+        print("0 passed, 1 failed")
+        return 1
+    results = []
+    with cf.ThreadPoolExecutor(max_workers=jobs) as ex:
+        for row, verdict in ex.map(run_one, rows):
+            results.append((row, verdict))
+            print(f"{'PASS' if verdict == 'killed' else 'FAIL'} mutant {row['id']} {row['unit']} "
+                  f"{row['file']}:{row['line']} {row['old']!r} -> {row['new']!r}: {verdict}")
+    killed = sum(1 for _, v in results if v == "killed")
+    print(f"{killed} passed, {len(results) - killed} failed")
+    return 0 if killed == len(results) else 1
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("action", choices=["draw", "run", "list"])
+    ap.add_argument("--units", default=",".join(UNITS))
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = ap.parse_args()
+    units = [u for u in args.units.split(",") if u]
+    if args.action == "draw":
+        draw(units)
+    elif args.action == "list":
+        for r in read_table():
+            print("\t".join(str(r[h]) for h in HEADER))
+    else:
+        sys.exit(run(units, args.jobs))
+
+
+if __name__ == "__main__":
+    main()
