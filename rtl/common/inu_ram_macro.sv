@@ -1,7 +1,7 @@
 // ASAP7 one-port macro tiling behind inu_ram_1p.
 module inu_ram_macro #(
-    parameter int unsigned DEPTH = 2048,
-    parameter int unsigned WIDTH = 39,
+    parameter  int unsigned DEPTH = 2048,
+    parameter  int unsigned WIDTH = 39,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
@@ -15,237 +15,329 @@ module inu_ram_macro #(
   // SHAPE TABLE (words, bits) of the one-port macros
   localparam int unsigned ShapeN = 15;
   localparam int unsigned ShapeWords[ShapeN] = '{
-      64, 64, 64, 64, 128, 256, 256, 256, 2048, 32, 64, 64, 256, 256, 512
+      64,
+      64,
+      64,
+      64,
+      128,
+      256,
+      256,
+      256,
+      2048,
+      32,
+      64,
+      64,
+      256,
+      256,
+      512
   };
   localparam int unsigned ShapeBits[ShapeN] = '{
-      21, 25, 28, 256, 64, 32, 34, 256, 39, 46, 20, 22, 64, 128, 8
+      21,
+      25,
+      28,
+      256,
+      64,
+      32,
+      34,
+      256,
+      39,
+      46,
+      20,
+      22,
+      64,
+      128,
+      8
   };
+
+  // A tiling is a main group of columns of one shape and an optional second group of another
+  // shape for the bits left over, each group tiled over the depth by rows of its own shape.
+  typedef struct packed {
+    int unsigned shape_a;
+    int unsigned cols_a;
+    int unsigned shape_b;
+    int unsigned cols_b;
+    int unsigned count;
+    longint unsigned bits;
+  } plan_t;
 
   function automatic int unsigned cdiv(input int unsigned a, input int unsigned b);
     return (a + b - 1) / b;
   endfunction
 
-  function automatic longint unsigned shape_bits(input int unsigned s);
-    return longint'(cdiv(DEPTH, ShapeWords[s]) * cdiv(WIDTH, ShapeBits[s])) * ShapeWords[s] *
-        ShapeBits[s];
+  function automatic plan_t make_plan(input int unsigned sa, input int unsigned ca,
+                                      input int unsigned sb);
+    plan_t plan;
+    int unsigned rest;
+    int unsigned cb;
+    plan.shape_a = sa;
+    plan.cols_a = ca;
+    plan.count = cdiv(DEPTH, ShapeWords[sa]) * ca;
+    plan.bits = longint'(plan.count) * ShapeWords[sa] * ShapeBits[sa];
+    rest = (ca * ShapeBits[sa] >= WIDTH) ? 0 : WIDTH - ca * ShapeBits[sa];
+    cb = cdiv(rest, ShapeBits[sb]);
+    plan.shape_b = sb;
+    plan.cols_b = cb;
+    plan.count += cdiv(DEPTH, ShapeWords[sb]) * cb;
+    plan.bits += longint'(cdiv(DEPTH, ShapeWords[sb]) * cb) * ShapeWords[sb] * ShapeBits[sb];
+    return plan;
   endfunction
 
-  // Fewest macros among the shapes within 12.5% of the least physical bits, because many tiny
+  // Fewest macros among the tilings within 12.5% of the least physical bits, because many tiny
   // macros cost more area and placement effort than a little waste.
-  function automatic int unsigned best_shape();
+  function automatic plan_t best_plan();
     longint unsigned least = 64'hFFFF_FFFF_FFFF;
-    int unsigned best = 0;
-    int unsigned best_count = 32'hFFFF_FFFF;
-    for (int unsigned s = 0; s < ShapeN; s++) begin
-      if (shape_bits(s) < least) begin
-        least = shape_bits(s);
-      end
-    end
-    for (int unsigned s = 0; s < ShapeN; s++) begin
-      int unsigned count = cdiv(DEPTH, ShapeWords[s]) * cdiv(WIDTH, ShapeBits[s]);
-      if (shape_bits(s) <= least + least / 8 && count < best_count) begin
-        best = s;
-        best_count = count;
+    plan_t best = '0;
+    best.count = '1;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int unsigned sa = 0; sa < ShapeN; sa++) begin
+        for (int unsigned full = 0; full < 2; full++) begin
+          int unsigned ca = (full != 0) ? cdiv(WIDTH, ShapeBits[sa]) : WIDTH / ShapeBits[sa];
+          for (int unsigned sb = 0; sb < ShapeN; sb++) begin
+            plan_t plan;
+            if (ca != 0) begin
+              plan = make_plan(sa, ca, sb);
+              if (pass == 0 && plan.bits < least) begin
+                least = plan.bits;
+              end
+              if (pass == 1 && plan.bits <= least + least / 8 &&
+                  (plan.count < best.count || (plan.count == best.count && plan.bits < best.bits)))
+              begin
+                best = plan;
+              end
+            end
+          end
+        end
       end
     end
     return best;
   endfunction
 
-  localparam int unsigned Shape = best_shape();
-  localparam int unsigned MacroWords = ShapeWords[Shape];
-  localparam int unsigned MacroBits = ShapeBits[Shape];
-  localparam int unsigned MacroAddrW = $clog2(MacroWords);
-  localparam int unsigned Rows = cdiv(DEPTH, MacroWords);
-  localparam int unsigned Cols = cdiv(WIDTH, MacroBits);
-  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned PadW = Cols * MacroBits;
+  localparam plan_t Plan = best_plan();
+  localparam int unsigned ColsA = Plan.cols_a;
+  localparam int unsigned BitsA = ColsA * ShapeBits[Plan.shape_a];
+  localparam int unsigned Groups = (Plan.cols_b != 0) ? 2 : 1;
 
-  // ADDRESS SPLIT
-  logic [MacroAddrW-1:0] word_addr;
-  logic [RowW-1:0] row_sel;
-  logic [RowW-1:0] row_sel_q;
-  logic [PadW-1:0] wdata_pad;
-  logic [Rows-1:0][PadW-1:0] row_rdata;
+  logic [WIDTH-1:0] macro_rdata;
 
-  assign word_addr = MacroAddrW'(addr_i);
-  assign wdata_pad = PadW'(wdata_i);
+  // COLUMN GROUPS
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    localparam int unsigned Shape = (g == 0) ? Plan.shape_a : Plan.shape_b;
+    localparam int unsigned Cols = (g == 0) ? ColsA : Plan.cols_b;
+    localparam int unsigned Lsb = (g == 0) ? 0 : BitsA;
+    localparam int unsigned GroupW = (g == 0) ? ((BitsA < WIDTH) ? BitsA : WIDTH) : WIDTH - BitsA;
+    localparam int unsigned MacroWords = ShapeWords[Shape];
+    localparam int unsigned MacroBits = ShapeBits[Shape];
+    localparam int unsigned MacroAddrW = $clog2(MacroWords);
+    localparam int unsigned Rows = cdiv(DEPTH, MacroWords);
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PadW = Cols * MacroBits;
 
-  if (Rows > 1) begin : g_rows
-    assign row_sel = RowW'(addr_i >> MacroAddrW);
-  end else begin : g_one_row
-    assign row_sel = '0;
+    // ADDRESS SPLIT
+    logic [MacroAddrW-1:0] word_addr;
+    logic [RowW-1:0] row_sel;
+    logic [RowW-1:0] row_sel_q;
+    logic [PadW-1:0] wdata_pad;
+    logic [Rows-1:0][PadW-1:0] row_rdata;
+
+    assign word_addr = MacroAddrW'(addr_i);
+    assign wdata_pad = PadW'(wdata_i[Lsb+:GroupW]);
+
+    if (Rows > 1) begin : g_rows
+      assign row_sel = RowW'(addr_i >> MacroAddrW);
+    end else begin : g_one_row
+      assign row_sel = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (en_i && !we_i) begin
+        row_sel_q <= row_sel;
+      end
+    end
+
+    // MACROS
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic ce;
+      assign ce = en_i && (row_sel == RowW'(r));
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        logic [MacroBits-1:0] wd;
+        logic [MacroBits-1:0] rd;
+        assign wd = wdata_pad[c*MacroBits+:MacroBits];
+        assign row_rdata[r][c*MacroBits+:MacroBits] = rd;
+        case (Shape)
+          0: begin : g7_64x21
+            fakeram7_64x21 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          1: begin : g7_64x25
+            fakeram7_64x25 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          2: begin : g7_64x28
+            fakeram7_64x28 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          3: begin : g7_64x256
+            fakeram7_64x256 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          4: begin : g7_128x64
+            fakeram7_128x64 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          5: begin : g7_256x32
+            fakeram7_256x32 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          6: begin : g7_256x34
+            fakeram7_256x34 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          7: begin : g7_256x256
+            fakeram7_256x256 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          8: begin : g7_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          9: begin : g_32x46
+            fakeram_32x46 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          10: begin : g_64x20
+            fakeram_64x20 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          11: begin : g_64x22
+            fakeram_64x22 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          12: begin : g_256x64
+            fakeram_256x64 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          13: begin : g_256x128
+            fakeram_256x128 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          default:
+          begin : g_512x8
+            fakeram_512x8 u_macro (
+                .clk(clk_i),
+                .ce_in(ce),
+                .we_in(we_i),
+                .addr_in(word_addr),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+        endcase
+      end
+    end
+
+    assign macro_rdata[Lsb+:GroupW] = GroupW'(row_rdata[row_sel_q]);
+  end
+
+  // READ HOLD
+  // The macro drives new data on a write and leaves its output undefined while idle, but the
+  // wrapper's contract keeps the last read word until the next read, so the word is held here.
+  logic read_q;
+  logic [WIDTH-1:0] hold_q;
+
+  always_ff @(posedge clk_i) begin
+    read_q <= en_i && !we_i;
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i && !we_i) begin
-      row_sel_q <= row_sel;
+    if (read_q) begin
+      hold_q <= macro_rdata;
     end
   end
 
-  // MACROS
-  for (genvar r = 0; r < Rows; r++) begin : g_row
-    logic ce;
-    assign ce = en_i && (row_sel == RowW'(r));
-    for (genvar c = 0; c < Cols; c++) begin : g_col
-      logic [MacroBits-1:0] wd;
-      logic [MacroBits-1:0] rd;
-      assign wd = wdata_pad[c*MacroBits+:MacroBits];
-      assign row_rdata[r][c*MacroBits+:MacroBits] = rd;
-      case (Shape)
-        0: begin : g7_64x21
-          fakeram7_64x21 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        1: begin : g7_64x25
-          fakeram7_64x25 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        2: begin : g7_64x28
-          fakeram7_64x28 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        3: begin : g7_64x256
-          fakeram7_64x256 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        4: begin : g7_128x64
-          fakeram7_128x64 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        5: begin : g7_256x32
-          fakeram7_256x32 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        6: begin : g7_256x34
-          fakeram7_256x34 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        7: begin : g7_256x256
-          fakeram7_256x256 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        8: begin : g7_2048x39
-          fakeram7_2048x39 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        9: begin : g_32x46
-          fakeram_32x46 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        10: begin : g_64x20
-          fakeram_64x20 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        11: begin : g_64x22
-          fakeram_64x22 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        12: begin : g_256x64
-          fakeram_256x64 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        13: begin : g_256x128
-          fakeram_256x128 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-        default: begin : g_512x8
-          fakeram_512x8 u_macro (
-              .clk(clk_i),
-              .ce_in(ce),
-              .we_in(we_i),
-              .addr_in(word_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
-        end
-      endcase
-    end
-  end
-
-  assign rdata_o = WIDTH'(row_rdata[row_sel_q]);
+  assign rdata_o = read_q ? macro_rdata : hold_q;
 
 endmodule

@@ -1,7 +1,7 @@
 // ASAP7 register-file macro tiling behind inu_ram_1r1w.
 module inu_regfile_macro #(
-    parameter int unsigned DEPTH = 128,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH = 128,
+    parameter  int unsigned WIDTH = 64,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
@@ -17,128 +17,259 @@ module inu_regfile_macro #(
   localparam int unsigned ShapeN = 3;
   localparam int unsigned ShapeWords[ShapeN] = '{32, 64, 128};
   localparam int unsigned ShapeBits[ShapeN] = '{46, 64, 64};
+  localparam int unsigned FlopShape = ShapeN;  // second group kept in flops
+  localparam int unsigned FlopMaxBits = 2048;
+
+  // A tiling packs Fold words side by side in one macro word, written through the bit mask, and
+  // splits the packed word into a main group of one shape and an optional second group of
+  // another shape or of flops.
+  typedef struct packed {
+    int unsigned fold;
+    int unsigned shape_a;
+    int unsigned cols_a;
+    int unsigned shape_b;
+    int unsigned cols_b;
+    int unsigned count;
+    longint unsigned bits;
+  } plan_t;
 
   function automatic int unsigned cdiv(input int unsigned a, input int unsigned b);
     return (a + b - 1) / b;
   endfunction
 
-  function automatic longint unsigned shape_bits(input int unsigned s);
-    return longint'(cdiv(DEPTH, ShapeWords[s]) * cdiv(WIDTH, ShapeBits[s])) * ShapeWords[s] *
-        ShapeBits[s];
+  function automatic plan_t make_plan(input int unsigned fold, input int unsigned sa,
+                                      input int unsigned ca, input int unsigned sb);
+    plan_t plan;
+    int unsigned depth;
+    int unsigned rest;
+    depth = cdiv(DEPTH, fold);
+    rest = (ca * ShapeBits[sa] >= fold * WIDTH) ? 0 : fold * WIDTH - ca * ShapeBits[sa];
+    plan.fold = fold;
+    plan.shape_a = sa;
+    plan.cols_a = ca;
+    plan.count = cdiv(depth, ShapeWords[sa]) * ca;
+    plan.bits = longint'(plan.count) * ShapeWords[sa] * ShapeBits[sa];
+    plan.shape_b = sb;
+    plan.cols_b = 0;
+    if (rest != 0 && sb == FlopShape) begin
+      plan.cols_b = rest;
+      plan.bits += longint'(depth * rest);
+    end else if (rest != 0) begin
+      plan.cols_b = cdiv(rest, ShapeBits[sb]);
+      plan.count += cdiv(depth, ShapeWords[sb]) * plan.cols_b;
+      plan.bits += longint'(cdiv(
+          depth, ShapeWords[sb]
+      ) * plan.cols_b) * ShapeWords[sb] * ShapeBits[sb];
+    end
+    return plan;
   endfunction
 
-  // Fewest macros among the shapes within 12.5% of the least physical bits, because many tiny
+  // Fewest macros among the tilings within 12.5% of the least physical bits, because many tiny
   // macros cost more area and placement effort than a little waste.
-  function automatic int unsigned best_shape();
+  function automatic plan_t best_plan();
     longint unsigned least = 64'hFFFF_FFFF_FFFF;
-    int unsigned best = 0;
-    int unsigned best_count = 32'hFFFF_FFFF;
-    for (int unsigned s = 0; s < ShapeN; s++) begin
-      if (shape_bits(s) < least) begin
-        least = shape_bits(s);
-      end
-    end
-    for (int unsigned s = 0; s < ShapeN; s++) begin
-      int unsigned count = cdiv(DEPTH, ShapeWords[s]) * cdiv(WIDTH, ShapeBits[s]);
-      if (shape_bits(s) <= least + least / 8 && count < best_count) begin
-        best = s;
-        best_count = count;
+    plan_t best = '0;
+    best.count = '1;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int unsigned fold = 1; fold <= 2; fold++) begin
+        for (int unsigned sa = 0; sa < ShapeN; sa++) begin
+          for (int unsigned full = 0; full < 2; full++) begin
+            int unsigned ca = (full != 0) ? cdiv(
+                fold * WIDTH, ShapeBits[sa]
+            ) : fold * WIDTH / ShapeBits[sa];
+            for (int unsigned sb = 0; sb <= ShapeN; sb++) begin
+              plan_t plan;
+              logic  legal;
+              plan = make_plan(fold, sa, ca, sb);
+              legal = ca != 0 && (fold == 1 || (ca == 1 && plan.cols_b == 0)) &&
+                  (sb != FlopShape || plan.cols_b * DEPTH <= FlopMaxBits);
+              if (legal) begin
+                if (pass == 0 && plan.bits < least) begin
+                  least = plan.bits;
+                end
+                if (pass == 1 && plan.bits <= least + least / 8 && (plan.count < best.count ||
+                    (plan.count == best.count && plan.bits < best.bits))) begin
+                  best = plan;
+                end
+              end
+            end
+          end
+        end
       end
     end
     return best;
   endfunction
 
-  localparam int unsigned Shape = best_shape();
-  localparam int unsigned MacroWords = ShapeWords[Shape];
-  localparam int unsigned MacroBits = ShapeBits[Shape];
-  localparam int unsigned MacroAddrW = $clog2(MacroWords);
-  localparam int unsigned Rows = cdiv(DEPTH, MacroWords);
-  localparam int unsigned Cols = cdiv(WIDTH, MacroBits);
-  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned PadW = Cols * MacroBits;
+  localparam plan_t Plan = best_plan();
+  localparam int unsigned Fold = Plan.fold;
+  localparam int unsigned FoldW = (Fold > 1) ? $clog2(Fold) : 1;
+  localparam int unsigned PackDepth = cdiv(DEPTH, Fold);
+  localparam int unsigned PackAddrW = (PackDepth > 1) ? $clog2(PackDepth) : 1;
+  localparam int unsigned PackW = Fold * WIDTH;
+  localparam int unsigned ColsA = Plan.cols_a;
+  localparam int unsigned BitsA = ColsA * ShapeBits[Plan.shape_a];
+  localparam int unsigned Groups = (Plan.cols_b != 0) ? 2 : 1;
 
-  // ADDRESS SPLIT
-  logic [MacroAddrW-1:0] wword;
-  logic [MacroAddrW-1:0] rword;
-  logic [RowW-1:0] wrow;
-  logic [RowW-1:0] rrow;
-  logic [RowW-1:0] rrow_q;
-  logic [PadW-1:0] wdata_pad;
-  logic [Rows-1:0][PadW-1:0] row_rdata;
+  // FOLDING
+  logic [PackAddrW-1:0] pack_waddr;
+  logic [PackAddrW-1:0] pack_raddr;
+  logic [PackW-1:0] pack_wdata;
+  // The flop group writes whole words, so its share of the mask stays unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PackW-1:0] pack_wmask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PackW-1:0] pack_rdata;
 
-  assign wword = MacroAddrW'(waddr_i);
-  assign rword = MacroAddrW'(raddr_i);
-  assign wdata_pad = PadW'(wdata_i);
+  if (Fold > 1) begin : g_fold
+    logic [FoldW-1:0] wlane;
+    logic [FoldW-1:0] rlane_q;
 
-  if (Rows > 1) begin : g_rows
-    assign wrow = RowW'(waddr_i >> MacroAddrW);
-    assign rrow = RowW'(raddr_i >> MacroAddrW);
-  end else begin : g_one_row
-    assign wrow = '0;
-    assign rrow = '0;
+    assign pack_waddr = PackAddrW'(waddr_i >> FoldW);
+    assign pack_raddr = PackAddrW'(raddr_i >> FoldW);
+    assign wlane = FoldW'(waddr_i);
+    assign pack_wdata = {Fold{wdata_i}};
+
+    for (genvar l = 0; l < Fold; l++) begin : g_lane
+      assign pack_wmask[l*WIDTH+:WIDTH] = {WIDTH{wlane == FoldW'(l)}};
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rlane_q <= FoldW'(raddr_i);
+      end
+    end
+
+    assign rdata_o = pack_rdata[rlane_q*WIDTH+:WIDTH];
+  end else begin : g_no_fold
+    assign pack_waddr = PackAddrW'(waddr_i);
+    assign pack_raddr = PackAddrW'(raddr_i);
+    assign pack_wdata = wdata_i;
+    assign pack_wmask = '1;
+    assign rdata_o = pack_rdata;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rrow_q <= rrow;
+  // COLUMN GROUPS
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    localparam int unsigned Shape = (g == 0) ? Plan.shape_a : Plan.shape_b;
+    localparam int unsigned Lsb = (g == 0) ? 0 : BitsA;
+    localparam int unsigned GroupW = (g == 0) ? ((BitsA < PackW) ? BitsA : PackW) : PackW - BitsA;
+
+    if (Shape == FlopShape) begin : g_flops
+      // Leftover bits of a narrow group cost fewer flops than a mostly empty macro.
+      logic [GroupW-1:0] mem_q[PackDepth];
+      logic [GroupW-1:0] rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        if (we_i) begin
+          mem_q[pack_waddr] <= pack_wdata[Lsb+:GroupW];
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          rdata_q <= mem_q[pack_raddr];
+        end
+      end
+
+      assign pack_rdata[Lsb+:GroupW] = rdata_q;
+    end else begin : g_macros
+      localparam int unsigned Cols = (g == 0) ? ColsA : Plan.cols_b;
+      localparam int unsigned MacroWords = ShapeWords[Shape];
+      localparam int unsigned MacroBits = ShapeBits[Shape];
+      localparam int unsigned MacroAddrW = $clog2(MacroWords);
+      localparam int unsigned Rows = cdiv(PackDepth, MacroWords);
+      localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+      localparam int unsigned PadW = Cols * MacroBits;
+
+      // ADDRESS SPLIT
+      logic [MacroAddrW-1:0] wword;
+      logic [MacroAddrW-1:0] rword;
+      logic [RowW-1:0] wrow;
+      logic [RowW-1:0] rrow;
+      logic [RowW-1:0] rrow_q;
+      logic [PadW-1:0] wdata_pad;
+      logic [PadW-1:0] wmask_pad;
+      logic [Rows-1:0][PadW-1:0] row_rdata;
+
+      assign wword = MacroAddrW'(pack_waddr);
+      assign rword = MacroAddrW'(pack_raddr);
+      assign wdata_pad = PadW'(pack_wdata[Lsb+:GroupW]);
+      assign wmask_pad = PadW'(pack_wmask[Lsb+:GroupW]);
+
+      if (Rows > 1) begin : g_rows
+        assign wrow = RowW'(pack_waddr >> MacroAddrW);
+        assign rrow = RowW'(pack_raddr >> MacroAddrW);
+      end else begin : g_one_row
+        assign wrow = '0;
+        assign rrow = '0;
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          rrow_q <= rrow;
+        end
+      end
+
+      // MACROS
+      for (genvar r = 0; r < Rows; r++) begin : g_row
+        logic wen;
+        logic ren;
+        assign wen = we_i && (wrow == RowW'(r));
+        assign ren = re_i && (rrow == RowW'(r));
+        for (genvar c = 0; c < Cols; c++) begin : g_col
+          logic [MacroBits-1:0] wd;
+          logic [MacroBits-1:0] wm;
+          logic [MacroBits-1:0] rd;
+          assign wd = wdata_pad[c*MacroBits+:MacroBits];
+          assign wm = wmask_pad[c*MacroBits+:MacroBits];
+          assign row_rdata[r][c*MacroBits+:MacroBits] = rd;
+          case (Shape)
+            0: begin : g_32x46
+              fakeregfile_32x46 u_macro (
+                  .rclk(clk_i),
+                  .wclk(clk_i),
+                  .ren_in(ren),
+                  .raddr_in(rword),
+                  .rdata_out(rd),
+                  .wen_in(wen),
+                  .waddr_in(wword),
+                  .wdata_in(wd),
+                  .wmask_in(wm)
+              );
+            end
+            1: begin : g_64x64
+              fakeregfile_64x64 u_macro (
+                  .rclk(clk_i),
+                  .wclk(clk_i),
+                  .ren_in(ren),
+                  .raddr_in(rword),
+                  .rdata_out(rd),
+                  .wen_in(wen),
+                  .waddr_in(wword),
+                  .wdata_in(wd),
+                  .wmask_in(wm)
+              );
+            end
+            default:
+            begin : g_128x64
+              fakeregfile_128x64 u_macro (
+                  .rclk(clk_i),
+                  .wclk(clk_i),
+                  .ren_in(ren),
+                  .raddr_in(rword),
+                  .rdata_out(rd),
+                  .wen_in(wen),
+                  .waddr_in(wword),
+                  .wdata_in(wd),
+                  .wmask_in(wm)
+              );
+            end
+          endcase
+        end
+      end
+
+      assign pack_rdata[Lsb+:GroupW] = GroupW'(row_rdata[rrow_q]);
     end
   end
-
-  // MACROS
-  for (genvar r = 0; r < Rows; r++) begin : g_row
-    logic wen;
-    logic ren;
-    assign wen = we_i && (wrow == RowW'(r));
-    assign ren = re_i && (rrow == RowW'(r));
-    for (genvar c = 0; c < Cols; c++) begin : g_col
-      logic [MacroBits-1:0] wd;
-      logic [MacroBits-1:0] rd;
-      assign wd = wdata_pad[c*MacroBits+:MacroBits];
-      assign row_rdata[r][c*MacroBits+:MacroBits] = rd;
-      case (Shape)
-        0: begin : g_32x46
-          fakeregfile_32x46 u_macro (
-              .rclk(clk_i),
-              .wclk(clk_i),
-              .ren_in(ren),
-              .raddr_in(rword),
-              .rdata_out(rd),
-              .wen_in(wen),
-              .waddr_in(wword),
-              .wdata_in(wd),
-              .wmask_in({MacroBits{1'b1}})
-          );
-        end
-        1: begin : g_64x64
-          fakeregfile_64x64 u_macro (
-              .rclk(clk_i),
-              .wclk(clk_i),
-              .ren_in(ren),
-              .raddr_in(rword),
-              .rdata_out(rd),
-              .wen_in(wen),
-              .waddr_in(wword),
-              .wdata_in(wd),
-              .wmask_in({MacroBits{1'b1}})
-          );
-        end
-        default: begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk(clk_i),
-              .wclk(clk_i),
-              .ren_in(ren),
-              .raddr_in(rword),
-              .rdata_out(rd),
-              .wen_in(wen),
-              .waddr_in(wword),
-              .wdata_in(wd),
-              .wmask_in({MacroBits{1'b1}})
-          );
-        end
-      endcase
-    end
-  end
-
-  assign rdata_o = WIDTH'(row_rdata[rrow_q]);
 
 endmodule

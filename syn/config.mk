@@ -1,0 +1,30 @@
+export DESIGN_NAME = inu_top
+export DESIGN_NICKNAME = inuvik
+export PLATFORM = asap7
+
+export REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(shell sed -n 's|^\(rtl/.*\.sv\)$$|$(REPO_ROOT)/\1|p' $(REPO_ROOT)/rtl/inu.f)
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/common
+export VERILOG_DEFINES = -D INU_ASAP7_MACROS
+export SDC_FILE = $(REPO_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+FAKE_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 fakeram_32x46 fakeram_64x20 \
+  fakeram_64x22 fakeram_256x64 fakeram_256x128 fakeram_512x8 fakeregfile_32x46 fakeregfile_64x64 \
+  fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(FAKE_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(FAKE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55

@@ -1,0 +1,17 @@
+# One clock for pixels, AXI and APB
+set clk_period 2222
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Ports are registered on both sides by their neighbours: budget 40% of the period outside
+set in_ports [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set_input_delay -clock clk -max 880 $in_ports
+set_input_delay -clock clk -min 20 $in_ports
+set_output_delay -clock clk -max 880 [all_outputs]
+set_output_delay -clock clk -min 20 [all_outputs]
+
+# The reset enters a two-stage synchronizer, so its arrival time is not timed.
+set_false_path -from [get_ports rst_ni]
+
+set_load 2 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
