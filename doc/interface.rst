@@ -548,6 +548,14 @@ Requests that meet
      - A read of reference row r is issued only after every burst of rows 0 to r of the frame that wrote the buffer has returned its write response.
    * - Reference buffer: read against the same frame's write
      - Never meet. Reads use one buffer and writes the other, and the two swap at every frame that writes a reference.
+   * - Ring slot of a line partly read when its frame ends (cut frame)
+     - The slot is freed only when the last burst that was issued for it has returned.
+   * - Ring slots of a released long frame with writes in flight
+     - Freed at once. Ring writes share one ID and complete in order, and no further burst of the released line is issued.
+   * - Ring or reference read data that return after their frame has ended
+     - Dropped. They keep their read FIFO space until they return.
+   * - Prefetched reference read of a cut frame against the next frame's write of the same row
+     - The order is free. The read data are dropped.
    * - Histogram bin hit on consecutive cycles
      - Both updates count. The second sees the first.
    * - APB read of the statistics window in the publish cycle
