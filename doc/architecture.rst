@@ -88,7 +88,7 @@ Every pixel link after the join is valid/ready, carries one beat, and has regist
      - ``inu_pix_beat_t``
      - valid/ready, then the top forms TDATA and TUSER
 
-Memory clients. Each of the four streams (ring write, ring read, reference write, reference read) talks to ``inu_mem`` with an ``inu_mem_req_t`` request (burst address and slack) under valid/ready. A read client asks only when its read FIFO has room for a whole burst, and read data come back as ``inu_mem_rdat_t`` with a valid and no ready. A write client asks only when a whole burst is in its buffer. ``inu_mem`` then pops the 16 beats with ``wr_pop`` (data ``inu_mem_wdat_t`` at the head of the buffer in that cycle) and returns one response (valid and error) a burst, in request order per stream. Slack is the number of 128-bit AXI beats the client can still deliver (read) or take (write) before it starves or fills. ``inu_mem`` grants the smallest slack on each address channel, round-robin among equals. The ring write is the one stream that loses data when it fills, because the input cannot be stalled, so while its buffer has less than two bursts of room ``inu_mem`` issues no new read and no reference write. This covers the catch-up after the two round trips at a frame start (ring read, then reference read), when the four streams together ask for about 75% of the memory's peak at 3840.
+Memory clients. Each of the four streams (ring write, ring read, reference write, reference read) talks to ``inu_mem`` with an ``inu_mem_req_t`` request (burst address and slack) under valid/ready. A read client asks only when its read FIFO has room for a whole burst, and read data come back as ``inu_mem_rdat_t`` with a valid and no ready. A write client asks only when a whole burst is in its buffer. ``inu_mem`` then pops the 16 beats with ``wr_pop`` (data ``inu_mem_wdat_t`` at the head of the buffer in that cycle) and returns one response (valid and error) a burst, in request order per stream. Slack is the number of 128-bit AXI beats the client can still deliver (read) or take (write) before it starves or fills. ``inu_mem`` grants the smallest slack on each address channel, round-robin among equals. The ring write is the one stream that loses data when it fills, because the input cannot be stalled, so while a ring burst waits for its write data, or the ring asks with less than a burst of room, ``inu_mem`` issues no new read and no reference write. This covers the catch-up after the two round trips at a frame start (ring read, then reference read), when the four streams together ask for about 75% of the memory's peak at 3840.
 
 Errors. ``inu_rx``, ``inu_stg`` and ``inu_tnr`` each report ``inu_err_evt_t`` events (context and class bits). ``inu_csr`` keeps the error bits of every context, counts a class once per frame and raises the interrupt. It exports the bits of every context, and the top reads them for TUSER on the end-of-frame beat.
 

@@ -142,10 +142,16 @@ def run_one(row):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(out, part),
                         ignore=shutil.ignore_patterns("__pycache__"))
     path = os.path.join(out, row["file"])
+    if not os.path.exists(path):
+        return row, "line gone"
     lines = open(path).read().split("\n")
     num = int(row["line"])
+    # A line that moved is found again by its text, if it is there exactly once.
     if num > len(lines) or row["old"] not in lines[num - 1]:
-        return row, "line gone"
+        hits = [i + 1 for i, text in enumerate(lines) if row["old"] in text]
+        if len(hits) != 1:
+            return row, "line gone"
+        num = hits[0]
     lines[num - 1] = lines[num - 1].replace(row["old"], row["new"], 1)
     open(path, "w").write("\n".join(lines))
     try:

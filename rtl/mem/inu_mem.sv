@@ -80,6 +80,31 @@ module inu_mem
   assign m_axi_rready_o = open_q;
   assign m_axi_bready_o = open_q;
 
+  // RING WRITE URGENCY
+  // The ring writer feeds on the input stream, which cannot be stalled, so a full write
+  // buffer loses data while every other stream only waits. While a ring burst waits for its
+  // W data, or the ring asks with less than a burst of room, new reads and reference writes
+  // are held back so that the memory's data cycles go to the ring write.
+  localparam int unsigned UrgentBursts = 1;
+  localparam int unsigned UrgentSlack = UrgentBursts * BurstBeats;
+  logic [$clog2(OrderDepth+2)-1:0] ring_backlog_q;
+  logic ring_aw_fire;
+  logic ring_w_done;
+  logic ring_urgent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_backlog_q <= '0;
+    end else if (ring_aw_fire && !ring_w_done) begin
+      ring_backlog_q <= ring_backlog_q + 1'b1;
+    end else if (!ring_aw_fire && ring_w_done) begin
+      ring_backlog_q <= ring_backlog_q - 1'b1;
+    end
+  end
+
+  assign ring_urgent = (32'(ring_backlog_q) >= UrgentBursts) || (wr_req_valid_i[STREAM_RING] &&
+      (32'(wr_req_i[STREAM_RING].slack) < UrgentSlack));
+
   // LEAST-SLACK PICK WITH ROUND-ROBIN TIES
   function automatic logic pick_second(input logic [1:0] valid, input inu_mem_req_t [1:0] req,
                                        input logic last_second);
@@ -117,7 +142,7 @@ module inu_mem
   // The burst in the AR register already counts as outstanding.
   assign ar_room = (rd_out_q < OutW'(MaxReadOut));
   assign ar_pick = pick_second(rd_req_valid_i, rd_req_i, ar_last_second_q);
-  assign ar_take = open_q && ar_free && ar_room && (rd_req_valid_i != '0);
+  assign ar_take = open_q && ar_free && ar_room && !ring_urgent && (rd_req_valid_i != '0);
 
   always_comb begin
     rd_req_ready_o = '0;
@@ -206,10 +231,12 @@ module inu_mem
   logic [$clog2(OrderDepth+1)-1:0] order_level;
 
   assign aw_fire = aw_valid_q && m_axi_awready_i;
-  assign aw_pick = pick_second(wr_req_valid_i, wr_req_i, aw_last_second_q);
+  assign aw_pick = ring_urgent ? STREAM_RING :
+      pick_second(wr_req_valid_i, wr_req_i, aw_last_second_q);
   // The order queue must have room for the burst in the AW register and the new one.
   assign aw_take = open_q && (!aw_valid_q || m_axi_awready_i) &&
-      (32'(order_level) + 32'(aw_valid_q) < OrderDepth) && (wr_req_valid_i != '0);
+      (32'(order_level) + 32'(aw_valid_q) < OrderDepth) &&
+      (ring_urgent ? wr_req_valid_i[STREAM_RING] : (wr_req_valid_i != '0));
 
   always_comb begin
     wr_req_ready_o = '0;
@@ -273,6 +300,8 @@ module inu_mem
   );
 
   assign unused_order_full = order_full;
+  assign ring_aw_fire = aw_fire && (aw_id_q == STREAM_RING);
+  assign ring_w_done = order_pop && (order_head == STREAM_RING);
   assign w_load = !order_empty && (!w_valid_q || m_axi_wready_i);
   assign order_pop = w_load && (w_beat_q == BeatW'(BurstBeats - 1));
 
@@ -347,6 +376,7 @@ module inu_mem
   `INU_ASSERT(known_rid, m_axi_rvalid_i |-> m_axi_rid_i < 2)
   `INU_ASSERT(known_bid, m_axi_bvalid_i |-> m_axi_bid_i < 2)
   `INU_ASSERT(order_bounded, 32'(order_level) <= OrderDepth)
+  `INU_ASSERT(ring_backlog_bounded, 32'(ring_backlog_q) <= OrderDepth + 1)
   `INU_ASSERT(single_grant, $onehot0(rd_req_ready_o) && $onehot0(wr_req_ready_o))
 
 endmodule

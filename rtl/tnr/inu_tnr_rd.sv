@@ -186,7 +186,7 @@ module inu_tnr_rd
     end
   end
 
-  // Slack in pixel beats: a word holds 16/3 beats, counted as five
+  // Slack in AXI beats: the words buffered ahead of use
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
@@ -194,7 +194,7 @@ module inu_tnr_rd
     end else if (req_load) begin
       req_valid_q <= 1'b1;
       req_q.burst <= addr_q;
-      req_q.slack <= SlackW'(fifo_level) * SlackW'(5);
+      req_q.slack <= SlackW'(fifo_level);
     end else if (rd_req_ready_i) begin
       req_valid_q <= 1'b0;
     end

@@ -214,7 +214,7 @@ module inu_tnr_wr
         req_ptr_q   <= req_ptr_q + 1'b1;
         req_valid_q <= 1'b1;
         req_q.burst <= desc_q[req_idx].burst;
-        req_q.slack <= SlackW'(BufWords - 32'(buf_level)) * SlackW'(5);
+        req_q.slack <= SlackW'(BufWords - 32'(buf_level));
         req_info_q  <= desc_q[req_idx].info;
       end else if (wr_req_ready_i) begin
         req_valid_q <= 1'b0;

@@ -1,0 +1,375 @@
+// Property harness of inu_mem: read limit, grants, write order, AXI hold rules and progress.
+module inu_fv_mem
+  import inu_pkg::*;
+#(
+    parameter bit PROGRESS = 1'b0,  // AXI always ready, check the wait bound
+    parameter int unsigned RD_WAIT_MAX = 4,
+    parameter int unsigned WR_WAIT_MAX = 90
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic          [         1:0] rd_req_valid_i,
+    input inu_mem_req_t  [         1:0] rd_req_i,
+    input logic          [         1:0] wr_req_valid_i,
+    input inu_mem_req_t  [         1:0] wr_req_i,
+    input inu_mem_wdat_t [         1:0] wr_dat_i,
+    input logic                         awready_i,
+    input logic                         wready_i,
+    input logic          [  AxiIdW-1:0] bid_i,
+    input logic          [         1:0] bresp_i,
+    input logic                         bvalid_i,
+    input logic                         arready_i,
+    input logic          [  AxiIdW-1:0] rid_i,
+    input logic          [AxiDataW-1:0] rdata_i,
+    input logic          [         1:0] rresp_i,
+    input logic                         rlast_i,
+    input logic                         rvalid_i
+);
+
+  localparam int unsigned ShadowN = 8;
+  localparam int unsigned WaitW = $clog2(WR_WAIT_MAX + 2);
+
+  logic          [         1:0] rd_req_ready;
+  logic          [         1:0] rd_dat_valid;
+  inu_mem_rdat_t                rd_dat;
+  logic          [         1:0] wr_req_ready;
+  logic          [         1:0] wr_pop;
+  logic          [         1:0] wr_rsp_valid;
+  logic                         wr_rsp_err;
+  logic          [  AxiIdW-1:0] awid;
+  logic          [   AddrW-1:0] awaddr;
+  logic          [         7:0] awlen;
+  logic          [         2:0] awsize;
+  logic          [         1:0] awburst;
+  logic          [         3:0] awcache;
+  logic          [         2:0] awprot;
+  logic                         awvalid;
+  logic          [AxiDataW-1:0] wdata;
+  logic          [AxiStrbW-1:0] wstrb;
+  logic                         wlast;
+  logic                         wvalid;
+  logic                         bready;
+  logic          [  AxiIdW-1:0] arid;
+  logic          [   AddrW-1:0] araddr;
+  logic          [         7:0] arlen;
+  logic          [         2:0] arsize;
+  logic          [         1:0] arburst;
+  logic          [         3:0] arcache;
+  logic          [         2:0] arprot;
+  logic                         arvalid;
+  logic                         rready;
+
+  // NARROWED PAYLOAD
+  // Addresses, slacks and data keep their low bits only, because every bit
+  // of a payload takes the same path. Seven slack bits span the ring urgency
+  // threshold.
+  inu_mem_req_t  [1:0] rd_req;
+  inu_mem_req_t  [1:0] wr_req;
+  inu_mem_wdat_t [1:0] wr_dat;
+  logic [AxiDataW-1:0] rdata;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      rd_req[s].burst = BurstAddrW'(rd_req_i[s].burst[1:0]);
+      rd_req[s].slack = SlackW'(rd_req_i[s].slack[6:0]);
+      wr_req[s].burst = BurstAddrW'(wr_req_i[s].burst[1:0]);
+      wr_req[s].slack = SlackW'(wr_req_i[s].slack[6:0]);
+      wr_dat[s].data = AxiDataW'(wr_dat_i[s].data[1:0]);
+      wr_dat[s].strb = AxiStrbW'(wr_dat_i[s].strb[1:0]);
+    end
+    rdata = AxiDataW'(rdata_i[1:0]);
+  end
+
+  inu_mem u_mem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_req_valid_i (rd_req_valid_i),
+      .rd_req_i       (rd_req),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_dat_valid_o (rd_dat_valid),
+      .rd_dat_o       (rd_dat),
+      .wr_req_valid_i (wr_req_valid_i),
+      .wr_req_i       (wr_req),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_pop_o       (wr_pop),
+      .wr_dat_i       (wr_dat),
+      .wr_rsp_valid_o (wr_rsp_valid),
+      .wr_rsp_err_o   (wr_rsp_err),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready_i),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready_i),
+      .m_axi_bid_i    (bid_i),
+      .m_axi_bresp_i  (bresp_i),
+      .m_axi_bvalid_i (bvalid_i),
+      .m_axi_bready_o (bready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arprot_o (arprot),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready_i),
+      .m_axi_rid_i    (rid_i),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp_i),
+      .m_axi_rlast_i  (rlast_i),
+      .m_axi_rvalid_i (rvalid_i),
+      .m_axi_rready_o (rready)
+  );
+
+  // HANDSHAKES
+  logic ar_hs;
+  logic aw_hs;
+  logic w_hs;
+  logic b_hs;
+  logic r_last_hs;
+  logic [1:0] rd_grant;
+  logic [1:0] wr_grant;
+
+  assign ar_hs = arvalid && arready_i;
+  assign aw_hs = awvalid && awready_i;
+  assign w_hs = wvalid && wready_i;
+  assign b_hs = bvalid_i && bready;
+  assign r_last_hs = rvalid_i && rready && rlast_i;
+  assign rd_grant = rd_req_valid_i & rd_req_ready;
+  assign wr_grant = wr_req_valid_i & wr_req_ready;
+
+  // OUTSTANDING COUNTS
+  logic [5:0] rd_axi_out_q;  // AR taken, last R beat not yet
+  logic [5:0] rd_all_out_q;  // granted, last R beat not yet
+  logic [3:0] wr_rsp_out_q;  // last W beat taken, B not yet
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_axi_out_q <= '0;
+      rd_all_out_q <= '0;
+      wr_rsp_out_q <= '0;
+    end else begin
+      rd_axi_out_q <= rd_axi_out_q + 6'(ar_hs) - 6'(r_last_hs);
+      rd_all_out_q <= rd_all_out_q + 6'(rd_grant != '0) - 6'(r_last_hs);
+      wr_rsp_out_q <= wr_rsp_out_q + 4'(w_hs && wlast) - 4'(b_hs);
+    end
+  end
+
+  // WRITE ORDER SHADOW
+  // Stream of every AW in handshake order. Each W beat is tagged with its
+  // stream in data bit 0 by the contract.
+  logic [ShadowN-1:0] shadow_id_q;
+  logic [2:0] shadow_rd_q;
+  logic [2:0] shadow_wr_q;
+  logic [3:0] shadow_count_q;
+  logic [3:0] w_beat_q;
+  logic shadow_head;
+  logic [1:0][6:0] pop_due_q;  // granted beats per stream not yet popped
+
+  assign shadow_head = shadow_id_q[shadow_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_id_q <= '0;
+      shadow_rd_q <= '0;
+      shadow_wr_q <= '0;
+      shadow_count_q <= '0;
+      w_beat_q <= '0;
+      pop_due_q <= '0;
+    end else begin
+      if (aw_hs) begin
+        shadow_id_q[shadow_wr_q] <= awid[0];
+        shadow_wr_q <= shadow_wr_q + 1'b1;
+      end
+      if (w_hs) begin
+        w_beat_q <= w_beat_q + 1'b1;
+        if (w_beat_q == 4'd15) begin
+          shadow_rd_q <= shadow_rd_q + 1'b1;
+        end
+      end
+      shadow_count_q <= shadow_count_q + 4'(aw_hs) - 4'(w_hs && (w_beat_q == 4'd15));
+      for (int s = 0; s < 2; s++) begin
+        pop_due_q[s] <= pop_due_q[s] + (wr_grant[s] ? 7'd16 : 7'd0) - 7'(wr_pop[s]);
+      end
+    end
+  end
+
+  logic grants_ok;
+  logic w_order_ok;
+  logic pop_ok;
+
+  assign grants_ok = ((rd_req_ready & ~rd_req_valid_i) == '0) &&
+                     ((wr_req_ready & ~wr_req_valid_i) == '0) &&
+                     (rd_req_ready != 2'b11) && (wr_req_ready != 2'b11);
+  assign w_order_ok = !w_hs || ((shadow_count_q != '0) && (wdata[0] == shadow_head) &&
+                                (wlast == (w_beat_q == 4'd15)));
+  assign pop_ok = ((wr_pop[0] && (pop_due_q[0] == '0)) || (wr_pop[1] && (pop_due_q[1] == '0)))
+                  == 1'b0;
+
+  // PROGRESS
+  // A wait restarts when the other stream wins on strictly smaller slack,
+  // which least-slack arbitration allows without bound, and when an urgent
+  // ring write wins. A read wait counts only while fewer than 16 reads are
+  // outstanding and no ring write is urgent.
+  localparam int unsigned UrgentSlack = 3 * BurstBeats + 1;
+  logic ring_urgent;
+
+  assign ring_urgent = wr_req_valid_i[0] && (32'(wr_req[0].slack) < UrgentSlack);
+
+  logic [1:0][WaitW-1:0] rd_wait_q;
+  logic [1:0][WaitW-1:0] wr_wait_q;
+  logic [1:0] rd_excused;
+  logic [1:0] wr_excused;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      rd_excused[s] = rd_grant[1-s] && (rd_req[1-s].slack < rd_req[s].slack);
+      wr_excused[s] = wr_grant[1-s] && ((wr_req[1-s].slack < wr_req[s].slack) || ring_urgent);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_wait_q <= '0;
+      wr_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (!rd_req_valid_i[s] || rd_grant[s] || rd_excused[s]) begin
+          rd_wait_q[s] <= '0;
+        end else if (rd_all_out_q < 6'(MaxReadOut) && !ring_urgent &&
+                     rd_wait_q[s] <= WaitW'(RD_WAIT_MAX)) begin
+          rd_wait_q[s] <= rd_wait_q[s] + 1'b1;
+        end
+        if (!wr_req_valid_i[s] || wr_grant[s] || wr_excused[s]) begin
+          wr_wait_q[s] <= '0;
+        end else if (wr_wait_q[s] <= WaitW'(WR_WAIT_MAX)) begin
+          wr_wait_q[s] <= wr_wait_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic wait_ok;
+
+  assign wait_ok = !PROGRESS || ((rd_wait_q[0] <= WaitW'(RD_WAIT_MAX)) &&
+                                 (rd_wait_q[1] <= WaitW'(RD_WAIT_MAX)) &&
+                                 (wr_wait_q[0] <= WaitW'(WR_WAIT_MAX)) &&
+                                 (wr_wait_q[1] <= WaitW'(WR_WAIT_MAX)));
+
+  // CONTRACT SIGNALS
+  logic slave_ok;
+  logic data_tag_ok;
+
+  assign slave_ok = (!rvalid_i || (rid_i < 2'd2 && rd_axi_out_q != '0)) &&
+                    (!bvalid_i || (bid_i < 2'd2 && wr_rsp_out_q != '0)) &&
+                    (!PROGRESS || (awready_i && wready_i && arready_i));
+  assign data_tag_ok = (wr_dat_i[0].data[0] == 1'b0) && (wr_dat_i[1].data[0] == 1'b1);
+
+`ifdef FORMAL
+  // RESET AT THE FIRST STEP
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  logic rst_past_q;
+  logic past_ok;
+
+  always_ff @(posedge clk_i) begin
+    rst_past_q <= rst_ni;
+  end
+
+  assign past_ok = !init_q && rst_past_q && rst_ni;
+
+  // CONTRACT
+  slave_legal : assume property (@(posedge clk_i) !rst_ni || slave_ok);
+  data_tagged : assume property (@(posedge clk_i) data_tag_ok);
+  rd_req_hold : assume property (@(posedge clk_i) !past_ok ||
+      ((rd_req_valid_i & $past(rd_req_valid_i & ~rd_req_ready)) ==
+       $past(rd_req_valid_i & ~rd_req_ready)) &&
+      (!$past(rd_req_valid_i[0] && !rd_req_ready[0]) || rd_req[0] == $past(rd_req[0])) &&
+      (!$past(rd_req_valid_i[1] && !rd_req_ready[1]) || rd_req[1] == $past(rd_req[1])));
+  wr_req_hold : assume property (@(posedge clk_i) !past_ok ||
+      ((wr_req_valid_i & $past(wr_req_valid_i & ~wr_req_ready)) ==
+       $past(wr_req_valid_i & ~wr_req_ready)) &&
+      (!$past(wr_req_valid_i[0] && !wr_req_ready[0]) || wr_req[0] == $past(wr_req[0])) &&
+      (!$past(wr_req_valid_i[1] && !wr_req_ready[1]) || wr_req[1] == $past(wr_req[1])));
+
+  // PROPERTIES
+  read_limit : assert property (@(posedge clk_i) !rst_ni || (rd_axi_out_q <= 6'(MaxReadOut)));
+  grant_requested : assert property (@(posedge clk_i) !rst_ni || grants_ok);
+  w_order : assert property (@(posedge clk_i) !rst_ni || w_order_ok);
+  w_pop_granted : assert property (@(posedge clk_i) !rst_ni || pop_ok);
+  w_shadow_bound : assert property (@(posedge clk_i) !rst_ni || (shadow_count_q <= 4'd5));
+  ar_hold : assert property (@(posedge clk_i) !past_ok || !$past(arvalid && !arready_i) ||
+      (arvalid && araddr == $past(araddr) && arid == $past(arid)));
+  aw_hold : assert property (@(posedge clk_i) !past_ok || !$past(awvalid && !awready_i) ||
+      (awvalid && awaddr == $past(awaddr) && awid == $past(awid)));
+  w_hold : assert property (@(posedge clk_i) !past_ok || !$past(wvalid && !wready_i) ||
+      (wvalid && wdata == $past(wdata) && wstrb == $past(wstrb) && wlast == $past(wlast)));
+  r_route : assert property (@(posedge clk_i) !past_ok ||
+      (rd_dat_valid == ($past(rvalid_i && rready) ? (2'b01 << $past(rid_i[0])) : 2'b00)));
+  b_route : assert property (@(posedge clk_i) !past_ok ||
+      (wr_rsp_valid == ($past(bvalid_i && bready) ? (2'b01 << $past(bid_i[0])) : 2'b00)));
+  wait_bound : assert property (@(posedge clk_i) !rst_ni || wait_ok);
+  reads_full : cover property (@(posedge clk_i) rst_ni && (rd_axi_out_q == 6'(MaxReadOut)));
+  writes_queued : cover property (@(posedge clk_i) rst_ni && (shadow_count_q == 4'd5));
+`else
+  // CONTRACT
+  slave_legal : assume property (@(posedge clk_i) disable iff (!rst_ni) slave_ok);
+  data_tagged : assume property (@(posedge clk_i) disable iff (!rst_ni) data_tag_ok);
+  rd_req_hold : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_i[0] && !rd_req_ready[0] |=> rd_req_valid_i[0] && $stable(rd_req[0]));
+  rd_req_hold_1 : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_i[1] && !rd_req_ready[1] |=> rd_req_valid_i[1] && $stable(rd_req[1]));
+  wr_req_hold : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_i[0] && !wr_req_ready[0] |=> wr_req_valid_i[0] && $stable(wr_req[0]));
+  wr_req_hold_1 : assume property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_i[1] && !wr_req_ready[1] |=> wr_req_valid_i[1] && $stable(wr_req[1]));
+
+  // PROPERTIES
+  read_limit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_axi_out_q <= 6'(MaxReadOut));
+  grant_requested : assert property (@(posedge clk_i) disable iff (!rst_ni) grants_ok);
+  w_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_hs |-> shadow_count_q != '0 && wdata[0] == shadow_head && wlast == (w_beat_q == 4'd15));
+  w_pop_granted : assert property (@(posedge clk_i) disable iff (!rst_ni) pop_ok);
+  w_shadow_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      shadow_count_q <= 4'd5);
+  ar_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arvalid && !arready_i |=> arvalid && $stable(araddr) && $stable(arid));
+  aw_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      awvalid && !awready_i |=> awvalid && $stable(awaddr) && $stable(awid));
+  w_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wvalid && !wready_i |=> wvalid && $stable(wdata) && $stable(wstrb) && $stable(wlast));
+  r_route : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rvalid_i && rready |=> rd_dat_valid == (2'b01 << $past(rid_i[0])));
+  r_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rvalid_i && rready) |=> rd_dat_valid == 2'b00);
+  b_route : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bvalid_i && bready |=> wr_rsp_valid == (2'b01 << $past(bid_i[0])));
+  b_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(bvalid_i && bready) |=> wr_rsp_valid == 2'b00);
+  wait_bound : assert property (@(posedge clk_i) disable iff (!rst_ni) wait_ok);
+  reads_full : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_axi_out_q == 6'(MaxReadOut));
+  writes_queued : cover property (@(posedge clk_i) disable iff (!rst_ni) shadow_count_q == 4'd5);
+`endif
+
+endmodule

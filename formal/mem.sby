@@ -1,0 +1,32 @@
+[tasks]
+safety
+progress
+cover
+
+[options]
+safety: mode bmc
+safety: depth 28
+
+progress: mode bmc
+progress: depth 20
+
+cover: mode cover
+cover: depth 40
+
+[engines]
+safety: smtbmc yices
+progress: smtbmc yices
+cover: smtbmc yices
+
+[script]
+safety: read_slang -DSYNTHESIS -DFORMAL -I. inu_pkg.sv inu_fifo.sv inu_mem.sv inu_fv_mem.sv --top inu_fv_mem -G PROGRESS=0
+progress: read_slang -DSYNTHESIS -DFORMAL -I. inu_pkg.sv inu_fifo.sv inu_mem.sv inu_fv_mem.sv --top inu_fv_mem -G PROGRESS=1
+cover: read_slang -DSYNTHESIS -DFORMAL -I. inu_pkg.sv inu_fifo.sv inu_mem.sv inu_fv_mem.sv --top inu_fv_mem -G PROGRESS=0
+prep -top inu_fv_mem
+
+[files]
+../rtl/common/inu_assert.svh
+../rtl/common/inu_pkg.sv
+../rtl/common/inu_fifo.sv
+../rtl/mem/inu_mem.sv
+inu_fv_mem.sv
