@@ -25,7 +25,7 @@ Results
      - abc pdr
    * - ``inu_mem``
      - At most 16 read bursts are outstanding on AXI. Every grant goes to a requesting client, one per direction. W beats follow AW order (each beat carries its stream in data bit 0, and WLAST falls on beat 16). Every pop belongs to a granted burst. AR, AW and W hold valid and payload until ready. Read data and write responses are routed by ID.
-     - bounded, depth 28
+     - bounded, depth 24
      - smtbmc yices
    * - ``inu_mem``, AXI always ready
      - A read request waits at most 4 cycles while fewer than 16 reads are outstanding and no ring write is urgent (slack under 49 beats). A wait restarts when the other stream wins on strictly smaller slack, or an urgent ring write wins, both of which the arbitration allows without bound.

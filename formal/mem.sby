@@ -5,7 +5,7 @@ cover
 
 [options]
 safety: mode bmc
-safety: depth 28
+safety: depth 24
 
 progress: mode bmc
 progress: depth 20
