@@ -64,26 +64,14 @@ module inu_csr
 
   typedef enum logic [1:0] {
     ST_IDLE,
+    ST_REG,
     ST_STAT,
-    ST_DIV,
-    ST_RESP
+    ST_DIV
   } apb_state_e;
 
   // Protection bits and the byte offset within a word carry no meaning for this block.
   logic unused_bits;
   assign unused_bits = ^{pprot_i, paddr_i[1:0]};
-
-  // RESET RELEASE
-  // PREADY stays low in the cycle the reset is released, so an access there is extended.
-  logic ready_en_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_en_q <= 1'b0;
-    end else begin
-      ready_en_q <= 1'b1;
-    end
-  end
 
   // ADDRESS DECODE
   logic [9:0] word;
@@ -103,46 +91,59 @@ module inu_csr
   assign hit = cfg_hit || regs_hit || is_window;
 
   // ACCESS SEQUENCER
+  // The response is registered, so a transfer starts in its setup phase. A write completes in
+  // its first access cycle and a register read one cycle later. The statistics window is
+  // requested in the setup phase, which gives the unit the cycle it needs to return a bin.
+  // An access phase that began while the block was in reset starts late, in its access phase.
   apb_state_e state_q;
   apb_state_e state_d;
-  logic [31:0] rdata_q;
-  logic [31:0] rdata_d;
-  logic slverr_q;
-  logic slverr_d;
+  logic pready_q;
+  logic pready_d;
+  logic [31:0] prdata_q;
+  logic [31:0] prdata_d;
+  logic pslverr_q;
+  logic pslverr_d;
   logic zone_q;
   logic zone_d;
   logic access;
-  logic start;
+  logic begin_xfer;
+  logic window_read;
   logic div_start;
   logic div_done;
   logic [AvgW-1:0] div_quot;
 
-  assign access = psel_i && penable_i && ready_en_q;
-  assign start  = access && (state_q == ST_IDLE);
+  assign access = psel_i && penable_i;
+  assign begin_xfer = psel_i && (state_q == ST_IDLE) && !pready_q;
+  assign window_read = is_window && (stat_bank_valid_i || stat_publish_i);
 
   always_comb begin
     state_d = state_q;
-    rdata_d = rdata_q;
-    slverr_d = slverr_q;
+    pready_d = 1'b0;
+    prdata_d = '0;
+    pslverr_d = 1'b0;
     zone_d = zone_q;
     stat_rd_req_o = 1'b0;
     div_start = 1'b0;
     unique case (state_q)
       ST_IDLE: begin
-        if (start && !pwrite_i) begin
-          rdata_d  = '0;
-          slverr_d = !hit;
-          zone_d   = is_zone;
-          if (is_window && stat_bank_valid_i) begin
-            stat_rd_req_o = 1'b1;
-            state_d = ST_STAT;
-          end else begin
-            if (!is_window) begin
-              rdata_d = cfg_rdata | regs_rdata;
-            end
-            state_d = ST_RESP;
-          end
+        if (begin_xfer && pwrite_i) begin
+          pready_d  = 1'b1;
+          pslverr_d = !hit;
+        end else if (begin_xfer && window_read) begin
+          stat_rd_req_o = 1'b1;
+          zone_d = is_zone;
+          state_d = ST_STAT;
+        end else if (begin_xfer) begin
+          state_d = ST_REG;
         end
+      end
+      ST_REG: begin
+        pready_d  = 1'b1;
+        pslverr_d = !hit;
+        if (!is_window) begin
+          prdata_d = cfg_rdata | regs_rdata;
+        end
+        state_d = ST_IDLE;
       end
       ST_STAT: begin
         if (stat_rd_valid_i) begin
@@ -150,74 +151,52 @@ module inu_csr
             div_start = 1'b1;
             state_d   = ST_DIV;
           end else begin
-            state_d = ST_IDLE;
+            pready_d = 1'b1;
+            prdata_d = 32'(stat_rd_cnt_i);
+            state_d  = ST_IDLE;
           end
         end
       end
       ST_DIV: begin
         if (div_done) begin
-          state_d = ST_IDLE;
+          pready_d = 1'b1;
+          prdata_d = 32'(div_quot);
+          state_d  = ST_IDLE;
         end
       end
-      ST_RESP: state_d = ST_IDLE;
       default: state_d = ST_IDLE;
     endcase
     // An access abandoned by the master ends the sequence.
     if (!psel_i) begin
-      state_d = ST_IDLE;
+      state_d   = ST_IDLE;
+      pready_d  = 1'b0;
+      prdata_d  = '0;
+      pslverr_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= ST_IDLE;
-      rdata_q  <= '0;
-      slverr_q <= 1'b0;
-      zone_q   <= 1'b0;
+      state_q   <= ST_IDLE;
+      pready_q  <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+      zone_q    <= 1'b0;
     end else begin
-      state_q  <= state_d;
-      rdata_q  <= rdata_d;
-      slverr_q <= slverr_d;
-      zone_q   <= zone_d;
+      state_q   <= state_d;
+      pready_q  <= pready_d;
+      prdata_q  <= prdata_d;
+      pslverr_q <= pslverr_d;
+      zone_q    <= zone_d;
     end
   end
 
   assign stat_rd_idx_o = is_zone ? 9'(HistN + 32'(word[7:0])) : {1'b0, word[7:0]};
 
-  // RESPONSE
-  always_comb begin
-    pready_o  = 1'b0;
-    prdata_o  = '0;
-    pslverr_o = 1'b0;
-    if (access) begin
-      unique case (state_q)
-        ST_IDLE: begin
-          if (pwrite_i) begin
-            pready_o  = 1'b1;
-            pslverr_o = !hit;
-          end
-        end
-        ST_STAT: begin
-          if (stat_rd_valid_i && !zone_q) begin
-            pready_o = 1'b1;
-            prdata_o = 32'(stat_rd_cnt_i);
-          end
-        end
-        ST_DIV: begin
-          if (div_done) begin
-            pready_o = 1'b1;
-            prdata_o = 32'(div_quot);
-          end
-        end
-        ST_RESP: begin
-          pready_o  = 1'b1;
-          prdata_o  = rdata_q;
-          pslverr_o = slverr_q;
-        end
-        default: ;
-      endcase
-    end
-  end
+  // RESPONSE, straight from flops
+  assign pready_o = pready_q;
+  assign prdata_o = prdata_q;
+  assign pslverr_o = pslverr_q;
 
   // REGISTER SETS AND CONTEXTS
   logic write_en;
@@ -227,7 +206,7 @@ module inu_csr
   logic [CtxN-1:0] ctx_busy;
   logic [ErrN-1:0][1:0] err_rise;
 
-  assign write_en = start && pwrite_i;
+  assign write_en = access && pwrite_i && pready_q;
 
   inu_csr_cfg #(
       .MAX_WIDTH(MAX_WIDTH),
@@ -318,6 +297,7 @@ module inu_csr
   `INU_ASSERT(stat_req_single, stat_rd_req_o |=> !stat_rd_req_o)
   `INU_ASSERT(ctx_err_sel_range, hold_rel_ctx_i[HoldOut] < CtxW'(CtxN) || !hold_rel_i[HoldOut])
   `INU_COVER(cover_zone_read, (state_q == ST_DIV) && div_done && access)
-  `INU_COVER(cover_first_cycle_access, psel_i && penable_i && !ready_en_q)
+  `INU_ASSERT(pready_pulse, pready_o |=> !pready_o)
+  `INU_COVER(cover_late_start, begin_xfer && penable_i)
 
 endmodule

@@ -185,26 +185,32 @@ module inu_stat
   end
 
   // READ PORT
-  // A read samples the published bank when it is requested and waits while that bank
-  // still receives its frame's last updates.
+  // A read samples the published bank as it stands after its request cycle, a publish in that
+  // cycle included, because the register block requests in the setup phase of the APB access.
+  // It then waits while that bank still receives its frame's last updates. A histogram read may
+  // go one cycle early, because the histogram forwards the update of that cycle to its read port.
   logic rd_pend_q;
   logic [8:0] rd_idx_q;
   logic rd_bank_q;
   logic rd_zero_q;
   logic rd_issue;
+  logic rd_ready;
   logic [8:0] rd_idx;
   logic rd_bank;
+  logic rd_zero;
   logic rd_out_valid_q;
   logic rd_out_zero_q;
   logic rd_out_zone_q;
   logic hist_issue;
   logic zone_issue;
 
-  assign rd_issue = (rd_req_i || rd_pend_q) && (tail_q == '0);
   assign rd_idx = rd_pend_q ? rd_idx_q : rd_idx_i;
   assign rd_bank = rd_pend_q ? rd_bank_q : pub_bank_q;
-  assign hist_issue = rd_issue && !rd_idx[8] && !(rd_pend_q ? rd_zero_q : !pub_valid_q);
-  assign zone_issue = rd_issue && rd_idx[8] && !(rd_pend_q ? rd_zero_q : !pub_valid_q);
+  assign rd_zero = rd_pend_q ? rd_zero_q : !pub_valid_q;
+  assign rd_ready = rd_idx[8] ? (tail_q == '0) : (tail_q <= TailW'(1));
+  assign rd_issue = rd_pend_q ? rd_ready : (rd_req_i && rd_ready && !publish_o);
+  assign hist_issue = rd_issue && !rd_idx[8] && !rd_zero;
+  assign zone_issue = rd_issue && rd_idx[8] && !rd_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,14 +225,14 @@ module inu_stat
       if (rd_req_i && !rd_issue) begin
         rd_pend_q <= 1'b1;
         rd_idx_q  <= rd_idx_i;
-        rd_bank_q <= pub_bank_q;
-        rd_zero_q <= !pub_valid_q;
+        rd_bank_q <= publish_o ? wr_bank_q : pub_bank_q;
+        rd_zero_q <= !(pub_valid_q || publish_o);
       end else if (rd_issue) begin
         rd_pend_q <= 1'b0;
       end
       rd_out_valid_q <= rd_issue;
       if (rd_issue) begin
-        rd_out_zero_q <= rd_pend_q ? rd_zero_q : !pub_valid_q;
+        rd_out_zero_q <= rd_zero;
         rd_out_zone_q <= rd_idx[8];
       end
     end
@@ -286,7 +292,9 @@ module inu_stat
   `INU_ASSERT(read_range, rd_req_i |-> (rd_idx_i < 9'(HistN + ZoneCols * ZoneRows)))
   `INU_ASSERT(tail_before_publish, publish_o |-> (tail_q == '0))
   `INU_ASSERT(write_bank_unpublished, pub_valid_q |-> (wr_bank_q != pub_bank_q))
+  `INU_ASSERT(read_issue_settled, rd_issue |-> (tail_q <= TailW'(1)))
   `INU_COVER(cover_read_in_publish, rd_req_i && publish_o)
+  `INU_COVER(cover_hist_read_in_tail, hist_issue && (tail_q == TailW'(1)))
   `INU_COVER(cover_overrun, overrun_o)
 
 endmodule

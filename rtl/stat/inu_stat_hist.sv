@@ -26,6 +26,10 @@ module inu_stat_hist
   localparam int unsigned ExpW = 5;
   localparam int unsigned MantW = 5;
   localparam int unsigned LqW = 10;  // 16 * 19 + 16 fits
+  // one-hot select of the old count: one bit per bank, then the last count, then zero
+  localparam int unsigned SelLast = BankN;
+  localparam int unsigned SelZero = BankN + 1;
+  localparam int unsigned SelN = BankN + 2;
 
   // LEADING ONE
   logic c_valid_q;
@@ -129,6 +133,10 @@ module inu_stat_hist
 
   // READ STAGE
   // The first update of a frame clears the bank's valid bits and needs no read.
+  logic g_valid_q;
+  logic [BinW-1:0] g_bin_q;
+  logic g_bank_q;
+  logic [SelN-1:0] g_sel_q;
   logic [BankN-1:0][BinN-1:0] valid_q;
   logic [BankN-1:0] ram_re;
   logic [BankN-1:0][BinW-1:0] ram_raddr;
@@ -152,11 +160,13 @@ module inu_stat_hist
     end
   end
 
-  logic g_valid_q;
-  logic [BinW-1:0] g_bin_q;
-  logic g_bank_q;
-  logic g_first_q;
-  logic g_hit_q;  // valid bit of the bin when it was read
+  // The forward and zero selects of the write stage are decided here, one stage ahead, so that
+  // the write stage holds only the increments and a mux with registered selects.
+  logic forward;
+  logic hit;
+
+  assign forward = g_valid_q && !f_first_q && (g_bank_q == f_bank_q) && (g_bin_q == f_bin_q);
+  assign hit = valid_q[f_bank_q][f_bin_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,46 +177,41 @@ module inu_stat_hist
   end
 
   always_ff @(posedge clk_i) begin
-    g_bin_q   <= f_bin_q;
-    g_bank_q  <= f_bank_q;
-    g_first_q <= f_first_q;
-    g_hit_q   <= valid_q[f_bank_q][f_bin_q];
+    g_bin_q  <= f_bin_q;
+    g_bank_q <= f_bank_q;
+    g_sel_q  <= '0;
+    if (forward) begin
+      g_sel_q[SelLast] <= 1'b1;
+    end else if (f_first_q || !hit) begin
+      g_sel_q[SelZero] <= 1'b1;
+    end else begin
+      for (int k = 0; k < BankN; k++) begin
+        g_sel_q[k] <= (f_bank_q == 1'(k));
+      end
+    end
   end
 
   // WRITE STAGE
-  // The update just before may have written the same bin after this one read it.
-  logic last_valid_q;
-  logic [BinW-1:0] last_bin_q;
-  logic last_bank_q;
+  // The update just before may have written the same bin after this one read it, so its count
+  // is taken from the last-count register instead of the RAM.
   logic [CountW-1:0] last_count_q;
-  logic forward;
-  logic [CountW-1:0] old_count;
+  logic [BankN-1:0][CountW-1:0] ram_next;
+  logic [CountW-1:0] last_next;
   logic [CountW-1:0] new_count;
 
-  assign forward = last_valid_q && !g_first_q && (last_bank_q == g_bank_q) && (last_bin_q == g_bin_q);
-
   always_comb begin
-    if (forward) begin
-      old_count = last_count_q;
-    end else if (g_first_q || !g_hit_q) begin
-      old_count = '0;
-    end else begin
-      old_count = ram_rdata[g_bank_q];
+    for (int k = 0; k < BankN; k++) begin
+      ram_next[k] = ram_rdata[k] + 1'b1;
     end
-    new_count = old_count + 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-    end else begin
-      last_valid_q <= g_valid_q;
+    last_next = last_count_q + 1'b1;
+    new_count = {{(CountW - 1) {1'b0}}, g_sel_q[SelZero]};
+    new_count |= {CountW{g_sel_q[SelLast]}} & last_next;
+    for (int k = 0; k < BankN; k++) begin
+      new_count |= {CountW{g_sel_q[k]}} & ram_next[k];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    last_bin_q   <= g_bin_q;
-    last_bank_q  <= g_bank_q;
     last_count_q <= new_count;
   end
 
@@ -242,24 +247,42 @@ module inu_stat_hist
   end
 
   // READ PORT
+  // A read may be issued in the cycle of a frame's last update to the bank it reads, so that
+  // update is forwarded from the last-count register.
   logic rd_bank_q;
   logic rd_hit_q;
+  logic rd_forward_q;
+  logic rd_forward;
+
+  assign rd_forward = g_valid_q && (g_bank_q == rd_bank_i) && (g_bin_q == rd_idx_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_bank_q <= 1'b0;
-      rd_hit_q  <= 1'b0;
+      rd_hit_q <= 1'b0;
+      rd_forward_q <= 1'b0;
     end else if (rd_issue_i) begin
       rd_bank_q <= rd_bank_i;
-      rd_hit_q  <= valid_q[rd_bank_i][rd_idx_i];
+      rd_hit_q <= valid_q[rd_bank_i][rd_idx_i];
+      rd_forward_q <= rd_forward;
     end
   end
 
-  assign rd_cnt_o = rd_hit_q ? ram_rdata[rd_bank_q] : '0;
+  always_comb begin
+    if (rd_forward_q) begin
+      rd_cnt_o = last_count_q;
+    end else if (rd_hit_q) begin
+      rd_cnt_o = ram_rdata[rd_bank_q];
+    end else begin
+      rd_cnt_o = '0;
+    end
+  end
 
   `INU_ASSERT(read_port_free, !(rd_issue_i && rmw_read && (rd_bank_i == f_bank_q)))
   `INU_ASSERT(clear_not_read, !(rd_issue_i && clear[rd_bank_i]))
   `INU_ASSERT_KNOWN(valid_known, {c_valid_q, d_valid_q, f_valid_q, g_valid_q})
-  `INU_COVER(cover_forward, g_valid_q && forward)
+  `INU_ASSERT(select_onehot, g_valid_q |-> $onehot(g_sel_q))
+  `INU_COVER(cover_forward, f_valid_q && forward)
+  `INU_COVER(cover_read_forward, rd_issue_i && rd_forward)
 
 endmodule

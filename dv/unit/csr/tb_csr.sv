@@ -172,6 +172,10 @@ module tb_csr;
     end
     rdata = prdata;
     err   = pslverr;
+    if (write)
+      check(last_waits == 0, $sformatf("write of 0x%03h took %0d wait states", addr, last_waits));
+    else if (addr < 12'h400)
+      check(last_waits == 1, $sformatf("read of 0x%03h took %0d wait states", addr, last_waits));
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -834,6 +838,38 @@ module tb_csr;
         check(stub_last_idx == 256 + z, "zone index");
         check(last_waits <= 48, $sformatf("ZONE_AVG wait states %0d", last_waits));
       end
+    end
+    // publish of the first bank in the setup phase: the access phase sees the bank
+    begin
+      int reqs;
+      int waits;
+      stub_latency = 1;
+      stat_bank_valid = 1'b0;
+      reqs = stub_reqs;
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = 12'(INU_REG_HIST(9));
+      stat_publish = 1'b1;
+      @(negedge clk);
+      penable = 1'b1;
+      stat_publish = 1'b0;
+      stat_bank_valid = 1'b1;
+      waits = 0;
+      forever begin
+        @(posedge clk);
+        if (pready) break;
+        waits++;
+        check(waits < 10, "HIST read in a publish setup phase stalls");
+      end
+      check(prdata == 32'(stub_cnt[9]) && !pslverr && waits == 1, $sformatf(
+            "HIST read in a publish setup phase gave 0x%08h after %0d", prdata, waits));
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+      check(stub_reqs == reqs + 1 && stub_last_idx == 9, "HIST request in a publish setup phase");
+      wr(12'(INU_REG_IRQ_STATUS), 32'hFFFF_FFFF);
     end
     // lock drives the statistics unit
     wr(12'(INU_REG_CTRL), INU_CTRL_STAT_LOCK_MASK);

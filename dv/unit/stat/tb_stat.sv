@@ -6,6 +6,7 @@ module tb_stat;
   localparam int unsigned HistN = 256;
   localparam int unsigned ZoneN = 144;
   localparam int unsigned MaxReadLatency = 8;
+  localparam int unsigned MaxHistLatency = 7;  // seven APB wait states after a publish
 
   // CLOCK, RESET, WATCHDOG
   logic clk;
@@ -202,32 +203,14 @@ module tb_stat;
         if (rd_queue.size() == 0) fail("read data without a request");
         e = rd_queue.pop_front();
         if (cycle - e.cycle > MaxReadLatency) fail($sformatf("read latency %0d", cycle - e.cycle));
+        if (e.idx < HistN && cycle - e.cycle > MaxHistLatency)
+          fail($sformatf("histogram read latency %0d", cycle - e.cycle));
         if (rd_cnt !== 24'(e.cnt) || rd_sum !== 44'(e.sum))
           fail($sformatf(
                "read %0d: count %0d sum %0d, expected %0d %0d", e.idx, rd_cnt, rd_sum, e.cnt, e.sum
                ));
         reads_checked++;
         rd_outstanding = 1'b0;
-      end
-
-      // read requests see the bank published before this edge
-      if (rd_req) begin
-        rd_exp_t e;
-        e.idx   = rd_idx;
-        e.cycle = cycle;
-        e.cnt   = 0;
-        e.sum   = 0;
-        if (pub_valid) begin
-          if (rd_idx < HistN) begin
-            e.cnt = pub.hist[rd_idx];
-          end else begin
-            e.cnt = pub.zcnt[rd_idx-HistN];
-            e.sum = pub.zsum[rd_idx-HistN];
-          end
-        end
-        rd_queue.push_back(e);
-        if (tap_valid && tap.eof) reads_in_publish++;
-        if (cycle - last_publish_cycle < 8) reads_after_publish++;
       end
 
       // statistics of the beat
@@ -271,6 +254,26 @@ module tb_stat;
           open = 1'b0;
         end
       end
+
+      // read requests see the bank as published at this edge, a publish in their cycle included
+      if (rd_req) begin
+        rd_exp_t e;
+        e.idx   = rd_idx;
+        e.cycle = cycle;
+        e.cnt   = 0;
+        e.sum   = 0;
+        if (pub_valid) begin
+          if (rd_idx < HistN) begin
+            e.cnt = pub.hist[rd_idx];
+          end else begin
+            e.cnt = pub.zcnt[rd_idx-HistN];
+            e.sum = pub.zsum[rd_idx-HistN];
+          end
+        end
+        rd_queue.push_back(e);
+        if (tap_valid && tap.eof) reads_in_publish++;
+        if (cycle - last_publish_cycle < 8) reads_after_publish++;
+      end
     end
   end
 
@@ -288,6 +291,7 @@ module tb_stat;
 
   int sweep_idx;
   int read_pct;
+  int pub_read_idx;  // read placed in the publish cycle: -1 random, -2 none, else this index
 
   task automatic idle_cycle_reads();
     if (!rd_outstanding && sweep_idx >= 0) begin
@@ -356,7 +360,11 @@ module tb_stat;
           if (f.lock_at_end != 2) lock = 1'(f.lock_at_end);
           ctx_err[f.ctx] = ($urandom_range(0, 2) == 0) ? ErrN'($urandom()) : '0;
           // read in the publish cycle
-          if (!rd_outstanding && $urandom_range(0, 1) == 0) begin
+          if (!rd_outstanding && pub_read_idx >= 0) begin
+            rd_req = 1'b1;
+            rd_idx = 9'(pub_read_idx);
+            rd_outstanding = 1'b1;
+          end else if (!rd_outstanding && pub_read_idx == -1 && $urandom_range(0, 1) == 0) begin
             rd_req = 1'b1;
             rd_idx = 9'($urandom_range(0, HistN + ZoneN - 1));
             rd_outstanding = 1'b1;
@@ -421,6 +429,7 @@ module tb_stat;
     ctx_cfg = '0;
     sweep_idx = -1;
     read_pct = 30;
+    pub_read_idx = -1;
     publishes = 0;
     overruns = 0;
     reads_checked = 0;
@@ -469,6 +478,30 @@ module tb_stat;
       send_frame(f);
     end
     full_sweep();
+
+    // a frame in one bin, read back on every cycle of the publish tail
+    read_pct = 0;
+    for (int d = 0; d <= 7; d++) begin
+      int b;
+      f = '{width: 64, height: 4, cut: 4, ctx: 0, gap_pct: 0, pattern: 1, lock_at_end: 0};
+      random_cfg(f.ctx, f.width, f.height);
+      b = lq(777) - int'(ctx_cfg[0].hist_offset);
+      b = b < 0 ? 0 : (b > 255 ? 255 : b);
+      pub_read_idx = (d == 0) ? b : -2;
+      send_frame(f);
+      if (d > 0) begin
+        // send_frame returns in the cycle after the publish
+        repeat (d - 1) @(negedge clk);
+        rd_req = 1'b1;
+        rd_idx = 9'(b);
+        rd_outstanding = 1'b1;
+        @(negedge clk);
+        rd_req = 1'b0;
+      end
+      wait_reads();
+    end
+    pub_read_idx = -1;
+    read_pct = 30;
 
     // smallest zones, so that the last zone row and column collect the rest
     f = '{width: 96, height: 24, cut: 24, ctx: 1, gap_pct: 0, pattern: 0, lock_at_end: 0};
