@@ -94,11 +94,15 @@ module inu_stg_rd
   logic [PosW-1:0] fill_q;  // position receiving data
   logic [PosW-1:0] rd_q;  // position being fetched
   logic [PosW-1:0] reserved;
+  logic [PosW-1:0] in_flight;
   logic [PosW-1:0] ready_bursts;
   logic room;
 
+  // After a frame end the read position jumps past data still in flight, which keep their
+  // space until they return, so room is also counted from the fill position.
   assign reserved = res_q - rd_q;
-  assign room = (reserved < PosW'(FifoBursts));
+  assign in_flight = res_q - fill_q;
+  assign room = (reserved < PosW'(FifoBursts)) && (in_flight < PosW'(FifoBursts));
 
   // DESCRIPTORS
   logic [DescN-1:0] desc_q;
@@ -118,10 +122,11 @@ module inu_stg_rd
   logic load_last;
   logic tags_full;
   logic tags_empty;
-  logic [SeqW+CtxW:0] tag;
+  logic [SeqW+CtxW-1:0] tag;
   logic [SeqW-1:0] tag_seq;
   logic [CtxW-1:0] tag_ctx;
   logic tag_last;
+  logic cut_partial;
   logic [4:0] tags_level_unused;
   logic fill_done;
   logic lng_last_unused;
@@ -138,7 +143,11 @@ module inu_stg_rd
   assign cfg = ctx_cfg_i[head_ctx_i];
   assign look_seq_o = head_first_i + SeqW'(line_q);
   assign in_ring = (line_q < head_lines_i);
-  assign frame_end_line_o = line_q;
+
+  // A line cut with bursts still in flight keeps its slot. Its last issued burst becomes the
+  // last of the line, and the slot is freed when that burst returns.
+  assign cut_partial = frame_end_i && (state_q == RD_ISSUE) && (burst_q != '0) && !tags_empty;
+  assign frame_end_line_o = line_q + RowW'(cut_partial);
 
   always_comb begin
     state_d = state_q;
@@ -254,13 +263,13 @@ module inu_stg_rd
   assign rd_req_o.slack = slack_q;
 
   inu_fifo #(
-      .WIDTH(SeqW + CtxW + 1),
+      .WIDTH(SeqW + CtxW),
       .DEPTH(TagN)
   ) u_tags (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (load),
-      .data_i ({seq_q, ctx_q, load_last}),
+      .data_i ({seq_q, ctx_q}),
       .full_o (tags_full),
       .pop_i  (fill_done),
       .data_o (tag),
@@ -268,7 +277,37 @@ module inu_stg_rd
       .level_o(tags_level_unused)
   );
 
-  assign {tag_seq, tag_ctx, tag_last} = tag;
+  assign {tag_seq, tag_ctx} = tag;
+
+  // LAST-BURST FLAGS, beside the tags so that a cut can set one after its push
+  localparam int unsigned TagPtrW = $clog2(TagN);
+
+  logic [TagN-1:0] last_q;
+  logic [TagPtrW-1:0] tag_wr_q;
+  logic [TagPtrW-1:0] tag_rd_q;
+  logic [TagPtrW-1:0] tag_newest;
+
+  assign tag_newest = tag_wr_q - 1'b1;
+  assign tag_last   = last_q[tag_rd_q] || (cut_partial && (tag_rd_q == tag_newest));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q   <= '0;
+      tag_wr_q <= '0;
+      tag_rd_q <= '0;
+    end else begin
+      if (load) begin
+        last_q[tag_wr_q] <= load_last;
+        tag_wr_q <= tag_wr_q + 1'b1;
+      end
+      if (cut_partial) begin
+        last_q[tag_newest] <= 1'b1;
+      end
+      if (fill_done) begin
+        tag_rd_q <= tag_rd_q + 1'b1;
+      end
+    end
+  end
 
   // READ DATA
   logic [WordW-1:0] fill_word_q;
@@ -431,6 +470,38 @@ module inu_stg_rd
   `INU_ASSERT(data_expected, !(rd_dat_valid_i && tags_empty))
   `INU_ASSERT(data_last_aligned, !(rd_dat_valid_i && (rd_dat_i.last != fill_done)))
   `INU_ASSERT(fifo_no_overrun, reserved <= PosW'(FifoBursts))
+  `INU_ASSERT(fifo_no_overfill, in_flight <= PosW'(FifoBursts))
+  `INU_ASSERT(no_load_at_cut, !(cut_partial && load))
+
+`ifndef SYNTHESIS
+  // Read bursts in flight a slot, from the request to the last beat of its data
+  logic [RingSlots-1:0][4:0] slot_reads_q;
+  logic [SeqW-2:0] cut_slot;
+  logic cut_in_flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_reads_q <= '0;
+    end else begin
+      if (load) begin
+        slot_reads_q[seq_q[SeqW-2:0]] <= slot_reads_q[seq_q[SeqW-2:0]] + 1'b1;
+      end
+      if (fill_done) begin
+        slot_reads_q[tag_seq[SeqW-2:0]] <= slot_reads_q[tag_seq[SeqW-2:0]] - 1'b1 +
+            5'(load && (seq_q[SeqW-2:0] == tag_seq[SeqW-2:0]));
+      end
+    end
+  end
+
+  // The queue marks every slot from the cut line on free at once.
+  assign cut_slot = head_first_i[SeqW-2:0] + (SeqW - 1)'(frame_end_line_o);
+
+  assign cut_in_flight = frame_end_i && head_paired_i && (frame_end_line_o < head_lines_i) &&
+                         (slot_reads_q[cut_slot] != '0);
+
+  `INU_ASSERT(cut_frees_no_slot_in_flight, !cut_in_flight)
+  `INU_ASSERT(return_frees_no_slot_in_flight, !(ret_o && (slot_reads_q[tag_seq[SeqW-2:0]] != 5'd1)))
+`endif
   `INU_ASSERT(desc_no_underflow, !(desc_pop_i && !desc_valid_o))
   `INU_ASSERT(lng_no_underflow, !(lng_pop_i && !lng_valid_o))
   `INU_ASSERT(no_decide_without_head, !((state_q == RD_DECIDE) && !head_valid_i))

@@ -11,7 +11,7 @@ module tb_inu_stg;
   localparam int unsigned Pitch = (MAX_WIDTH * IN_BITS + 2047) / 2048;
   localparam int unsigned MaxU = 40;  // frame units in one run
   localparam int unsigned MaxH = 80;
-  localparam int unsigned MaxB = 128;  // beats in a line
+  localparam int unsigned MaxB = 192;  // beats in a line
   localparam longint unsigned RingBase = 64'h12_3456;
   localparam int unsigned Watchdog = 4_000_000;
 
@@ -91,6 +91,10 @@ module tb_inu_stg;
   int p_rerr;  // per mille of read bursts failing
   int lat_min;
   int lat_max;
+  int rd_lat_add;  // read latency on top of lat_min to lat_max
+  int rd_hold;  // cycles added to the reads in flight when a frame ends at the output
+  bit rd_hold_armed;
+  int held_reads;
   bit allow_refuse;
   int refused_long;
   int refused_short;
@@ -199,6 +203,7 @@ module tb_inu_stg;
   // ahead of the response returns stale data and fails the compare.
   logic [127:0] mem[longint];
   int pend_writes[longint];
+  int pend_reads[int];  // ring reads in flight a slot
   int owner_u[int];
   int owner_n[int];
 
@@ -216,6 +221,7 @@ module tb_inu_stg;
     logic [15:0][127:0] data;
     bit err;
     longint due;
+    int slot;
   } rburst_t;
 
   longint unsigned wq_addr[$];
@@ -252,6 +258,7 @@ module tb_inu_stg;
       wrsp_q.delete();
       rq.delete();
       pend_writes.delete();
+      pend_reads.delete();
       wpop_active = 0;
       wpop_count = 0;
       rbeat = 0;
@@ -265,6 +272,10 @@ module tb_inu_stg;
         wq_addr.push_back(longint'(wr_req.burst));
         slot_of(longint'(wr_req.burst), slot, burst);
         if (slot < 0 || slot >= 128) fail($sformatf("write outside the ring: %h", wr_req.burst));
+        if (pend_reads.exists(slot) && pend_reads[slot] != 0) begin
+          fail($sformatf("write of burst %h into slot %0d with a read in flight", wr_req.burst, slot
+               ));
+        end
         if (pend_writes.exists(longint'(wr_req.burst))) pend_writes[longint'(wr_req.burst)]++;
         else pend_writes[longint'(wr_req.burst)] = 1;
       end
@@ -343,8 +354,11 @@ module tb_inu_stg;
         for (int k = 0; k < 16; k++) begin
           r.data[k] = mem.exists(a * 16 + k) ? mem[a*16+k] : '0;
         end
+        r.slot = slot;
+        if (pend_reads.exists(slot)) pend_reads[slot]++;
+        else pend_reads[slot] = 1;
         r.err = (rand_range(0, 999) < p_rerr);
-        r.due = cycle + rand_range(lat_min, lat_max);
+        r.due = cycle + rand_range(lat_min, lat_max) + rd_lat_add;
         if (r.due < last_rdue) r.due = last_rdue;
         last_rdue = r.due;
         if (r.err && owner_u.exists(slot)) begin
@@ -366,6 +380,17 @@ module tb_inu_stg;
       end
       rd_req_ready <= (rand_range(0, 99) < p_mem_ready);
 
+      // A frame seen ending at the output stretches every read in flight.
+      if (rd_hold_armed && pair_valid && pair.eof) begin
+        rd_hold_armed = 0;
+        held_reads = rq.size();
+        for (int i = 0; i < rq.size(); i++) begin
+          rq[i].due += rd_hold;
+          $display("read of slot %0d held until cycle %0d", rq[i].slot, rq[i].due);
+        end
+        last_rdue += rd_hold;
+      end
+
       // read data, in order, with gaps
       rd_dat_valid <= 1'b0;
       if (rq.size() != 0 && rq[0].due <= longint'(cycle) && rand_range(0, 99) < p_mem_ready) begin
@@ -376,6 +401,7 @@ module tb_inu_stg;
         rbeat++;
         if (rbeat == 16) begin
           rbeat = 0;
+          pend_reads[rq[0].slot]--;
           void'(rq.pop_front());
         end
       end
@@ -824,6 +850,10 @@ module tb_inu_stg;
     p_rerr = 0;
     lat_min = 20;
     lat_max = 60;
+    rd_lat_add = 0;
+    rd_hold = 0;
+    rd_hold_armed = 0;
+    held_reads = 0;
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
     @(posedge clk_i);
@@ -877,6 +907,44 @@ module tb_inu_stg;
       add_unit(1, 1, 1, 32, 10);
       run_units("cut");
       if (absent_seen == 0 || pad_seen == 0) fail("cut scenario without absent or padded beats");
+
+      // A frame cut while a line of three bursts is half read. The read FIFO is kept full by a
+      // slow output, so the reader is two bursts into the line when the frame ends, and the
+      // memory then holds that read while two long frames without a partner wrap the ring.
+      new_scenario();
+      begin
+        int refused_before;
+        refused_before = refused_long;
+        allow_refuse = 1;
+        p_idle = 0;
+        p_ready = 10;
+        p_mem_ready = 100;
+        lat_min = 20;
+        lat_max = 60;
+        rd_lat_add = 500;
+        add_unit(1, 1, 1, 192, 8);
+        u_lines_s[0] = 2;
+        add_unit(0, 1, 0, 32, 2);
+        add_unit(1, 0, 64, 32, 8);
+        add_unit(1, 0, 64, 32, 8);
+        add_unit(1, 1, 1, 32, 6);
+        rd_hold = 12000;
+        rd_hold_armed = 1;
+        held_reads = 0;
+        run_units("cut_half_read");
+        // The ring stays full until the held read returns.
+        while (rq.size() != 0) @(posedge clk_i);
+        repeat (100) @(posedge clk_i);
+        if (rd_hold_armed || held_reads == 0) fail("cut frame ended with no read in flight");
+        if (refused_long == refused_before) fail("ring never full while the read was held");
+        rd_hold_armed = 0;
+        rd_lat_add = 0;
+        allow_refuse = 0;
+        p_idle = 20;
+        p_ready = 60;
+        lat_min = 20;
+        lat_max = 200;
+      end
 
       // released long frames and absent short frames
       new_scenario();
