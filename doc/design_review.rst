@@ -33,11 +33,11 @@ First review
    * - R5. An output stall of 5,000 cycles drops 1,032 single beats, and a join that counts pops per line stays misaligned in every later frame.
      - high
      - Start-of-line and start-of-frame markers in the short FIFO. An overflow drops the rest of its line, and the join takes structure from the markers.
-     - ``stall_overflow`` (output stall). The variant with a memory stall is not written yet.
+     - ``stall_overflow`` (output stall) and ``stall_mem_overflow`` (memory held at 2% of its bandwidth for a stretch), each followed by exact frames
    * - R6. At 3840 and stagger 0 the round trip of a cut frame's last line and the two-row flush together overflow a 2,048-beat short FIFO.
      - high
      - Long-first order is required, and the short FIFO holds ``MAX_WIDTH`` beats.
-     - ``cut_3840`` (exact match after the cut, no overflow). The short FIFO's peak is not yet read back in that case.
+     - ``cut_3840`` (exact match after the cut, no overflow, ``SFIFO_PEAK`` read back and below ``MAX_WIDTH``; 1,952 beats in the last run)
    * - R7. Dividing 144 zone sums at the end of a frame outlasts tiny frames, and a lock set during the divide lets a half-read bank be replaced.
      - medium
      - Banks publish at the end of frame with no finishing pass, valid bits clear on first touch, averages divide on read, the lock is checked at publish time.

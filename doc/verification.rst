@@ -37,8 +37,12 @@ One command a line, executed in order by one sequencer. Numbers are decimal unle
      - Output TREADY high with this probability in percent.
    * - ``T n``
      - Output TREADY held low for n cycles from now.
-   * - ``Z n``
-     - Reset asserted for n cycles at this point.
+   * - ``Z n [reads]``
+     - Reset asserted for n cycles at this point. With ``reads``, the case fails unless at least that many read bursts are outstanding when the reset is asserted.
+   * - ``X addr data dest beat user last``
+     - An APB write and a stream beat that start in the same cycle (hex address, data and beat).
+   * - ``Q addr mask lo hi``
+     - APB read printed in the log. The value under the mask must lie in lo to hi - 1 (decimal, hi 0 for no upper bound).
    * - ``E``
      - End: wait until the expectation is used up, then finish.
 
@@ -47,8 +51,12 @@ In ``B`` lines the data are 8 hex digits and the other fields decimal. ``W`` and
 Expectation file
 ----------------
 
-``F mode err`` opens an expected output frame. ``mode`` is ``exact`` (every beat compared), ``struct`` (beat count, line ends and flags compared, data not) or ``any`` (any beats until the next start of frame). ``err`` is ``0``, ``1`` or ``x``. ``D data user last`` is one output beat (data hex, 10 digits). ``Z`` marks a reset point, at which the scoreboard drops what is left of the frame in progress. With ``err x`` the error bit of the ``D`` lines is written as 0 and ignored. An ``F any`` frame has no ``D`` lines.
+``F mode err`` opens an expected output frame. ``mode`` is ``exact`` (every beat compared), ``struct`` (beat count, line ends and flags compared, data not), ``any`` (any beats until the next start of frame, and the frame may be missing) or ``maybe`` (compared like ``exact``, but the next reset may cut it or drop it). ``err`` is ``0``, ``1`` or ``x``. ``D data user last`` is one output beat (data hex, 10 digits). ``Z`` marks a reset point, at which the scoreboard drops what is left of the frame in progress. A frame before the marker that the reset cuts or that never started fails the case unless its mode is ``any`` or ``maybe``. With ``err x`` the error bit of the ``D`` lines is written as 0 and ignored. An ``F any`` frame has no ``D`` lines.
 
 A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the seed, the scene, register settings, timing (``blank``, ``dense`` or ``line`` with 3,333-cycle line slots, jitter), memory settings, output readiness, and per frame the geometry, stagger, register changes, injected faults and stalls. A ``measure`` field names the target that ``measure.py`` computes from ``out.txt``. Statistics are checked with ``P``, ``R`` and ``W`` lines only: after the frame count in ``FRAME_STATUS`` and ``STAT_READY`` are seen, the check sets ``STAT_LOCK``, reads the bins and zones, unlocks and clears ``STAT_READY``.
 
+A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
+
 The testbench writes every output beat to ``out.txt`` as ``cycle data user last`` for the target measurements.
+
+Top-level runs start from a random state. The testbench is built with ``--x-initial unique --x-assign unique`` and run with ``+verilator+rand+reset+2``, seeded from the case seed. Assertions are switched off until two clock edges have passed in the first reset, because a reset synchronizer that starts low gives its flops no reset edge.

@@ -14,13 +14,18 @@ import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-BUILD = os.path.join(ROOT, "build", "tb")
+BUILD = os.path.join(ROOT, "build", "tb")  # --build-dir moves it
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 UNITS = os.path.join(ROOT, "dv", "unit")
 MODEL = os.path.join(ROOT, "dv", "model")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 DEFAULTS = {"MAX_WIDTH": 3840, "IN_BITS": 12, "MAX_STAGGER": 64}
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal"]
+# Top-level runs start from a random state: every variable without an initializer and every
+# X assignment gets its own random value, and the run seeds that randomization.
+TOP_RANDOM_BUILD = ["--x-initial", "unique", "--x-assign", "unique"]
+TOP_RANDOM_RUN = ["+verilator+rand+reset+2"]
+WAIVERS = os.path.join(ROOT, "dv", "coverage_waivers.txt")
 
 print_lock = threading.Lock()
 
@@ -91,7 +96,8 @@ def build_top(params, coverage, threads, timeout):
     os.makedirs(mdir, exist_ok=True)
     log = os.path.join(mdir, "build.log")
     open(log, "w").close()
-    cmd = VERILATOR + ["-j", str(threads), "--top-module", "tb_top", "--Mdir", mdir, "-o", "Vtb_top"]
+    cmd = VERILATOR + TOP_RANDOM_BUILD + ["-j", str(threads), "--top-module", "tb_top", "--Mdir", mdir,
+                                          "-o", "Vtb_top"]
     cmd += [f"-G{k}={v}" for k, v in params.items()]
     if coverage:
         cmd += ["--coverage"]
@@ -135,7 +141,8 @@ def run_case(name, path, case, binary, build_reason, coverage, timeout):
             return fail(f"gen_case wrote no {need}")
 
     seed = case.get("tb_seed", case.get("seed", 1))
-    cmd = [binary, f"+case_dir={out}", f"+seed={int(seed)}", "+verilator+quiet"]
+    cmd = [binary, f"+case_dir={out}", f"+seed={int(seed)}", "+verilator+quiet"] + TOP_RANDOM_RUN
+    cmd.append(f"+verilator+seed+{int(seed) % 0x7FFFFFFF + 1}")
     if "max_cycles" in case:
         cmd.append(f"+max_cycles={int(case['max_cycles'])}")
     if coverage:
@@ -152,6 +159,9 @@ def run_case(name, path, case, binary, build_reason, coverage, timeout):
         bad = [v for v in verdicts if v.startswith("TEST FAILED")]
         return fail((bad[0] if bad else f"exit {code}").replace("TEST FAILED: ", ""))
 
+    peak = re.search(r"APB read 0x018 = (\d+)", text)
+    note = f"SFIFO_PEAK {peak.group(1)}" if peak else ""
+
     kind = case.get("measure")
     if isinstance(kind, dict):
         kind = kind.get("kind", "measure")
@@ -164,7 +174,7 @@ def run_case(name, path, case, binary, build_reason, coverage, timeout):
             return fail(f"measure {kind} " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
         lines = [l for l in text.splitlines() if l.strip()]
         return Result(name, True, time.time() - start, f"{kind}: {lines[-1].strip()}" if lines else kind, log)
-    return Result(name, True, time.time() - start, "", log)
+    return Result(name, True, time.time() - start, note, log)
 
 
 # ONE UNIT TESTBENCH
@@ -188,7 +198,7 @@ def unit_benches(unit):
     return benches
 
 
-def run_unit(unit, name, top, flist, timeout):
+def run_unit(unit, name, top, flist, coverage, timeout):
     start = time.time()
     src = os.path.join(UNITS, unit)
     rel = os.path.relpath(src, ROOT)
@@ -212,12 +222,15 @@ def run_unit(unit, name, top, flist, timeout):
             return fail("pre.py " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
     # file lists name their files from the top of the work tree
     cmd = VERILATOR + ["-j", "2", "-f", f"{rel}/{flist}", f"{rel}/{top}.sv", "--top-module", top,
-                       "--Mdir", out, "-o", f"V{top}"]
+                       "--Mdir", out, "-o", f"V{top}"] + (["--coverage"] if coverage else [])
     code, text = run(cmd, ROOT, log, timeout)
     binary = os.path.join(out, f"V{top}")
     if code != 0 or not os.path.exists(binary):
         return fail("build " + ("timed out" if code is None else f"error: {first_error(text)}"))
-    code, text = run([binary, "+verilator+quiet"], out, log, timeout)
+    cmd = [binary, "+verilator+quiet"]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{os.path.join(out, 'coverage.dat')}")
+    code, text = run(cmd, out, log, timeout)
     if code is None:
         return fail("simulation timed out")
     lines = text.splitlines()
@@ -269,7 +282,11 @@ def main():
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--coverage", action="store_true", help="build with coverage and merge the results")
     ap.add_argument("--timeout", type=int, default=1800, help="seconds for one build or one run")
+    ap.add_argument("--build-dir", default="", help="build folder instead of build/tb")
     args = ap.parse_args()
+    global BUILD
+    if args.build_dir:
+        BUILD = os.path.abspath(args.build_dir)
     jobs = max(1, args.jobs)
     os.makedirs(BUILD, exist_ok=True)
     results = []
@@ -306,7 +323,7 @@ def main():
         threads = max(1, jobs // max(1, len(builds)))
         build_futs = {key: pool.submit(build_top, p, args.coverage, threads, args.timeout)
                       for key, p in builds.items()}
-        other = [pool.submit(run_unit, *u, args.timeout) for u in units]
+        other = [pool.submit(run_unit, *u, args.coverage, args.timeout) for u in units]
         if model_test:
             other.append(pool.submit(run_model_test, args.timeout))
         built = {key: fut.result() for key, fut in build_futs.items()}
@@ -331,8 +348,9 @@ def main():
     xfail = [r for r in results if not r.ok and r.name in known]
     failed = [r for r in results if not r.ok and r.name not in known]
 
+    coverage_ok = True
     if args.coverage:
-        merge_coverage()
+        coverage_ok = merge_coverage(results)
 
     if not results:
         print("no test found")
@@ -341,7 +359,9 @@ def main():
     if failed:
         print("failed: " + ", ".join(r.name for r in failed))
     print(f"{passed} passed, {len(failed)} failed")
-    sys.exit(0 if results and not failed else 1)
+    if args.coverage and not coverage_ok:
+        print("coverage: target or cover points missed")
+    sys.exit(0 if results and not failed and coverage_ok else 1)
 
 
 def report(r, known):
@@ -360,21 +380,62 @@ def report(r, known):
         print(text, flush=True)
 
 
-def merge_coverage():
-    files = sorted(glob.glob(os.path.join(BUILD, "run", "*", "coverage.dat")))
+# COVER POINTS
+# A passing case counts the points that its model run reached in compared frames, and the
+# counters that the testbench printed.
+TB_COVER = [
+    (r"cover: slverr ring read (\d+), ring write (\d+), reference read (\d+), reference write (\d+)",
+     ["slverr_ring_read", "slverr_ring_write", "slverr_ref_read", "slverr_ref_write"]),
+    (r"cover: resets (\d+), with reads outstanding (\d+), cutting an output frame (\d+)",
+     ["reset_mid_frame", "reset_reads_outstanding", None]),
+]
+
+
+def cover_points(results):
+    reached = {}
+    for r in results:
+        if not r.ok or "/" in r.name:
+            continue
+        out = os.path.join(BUILD, "run", r.name)
+        try:
+            with open(os.path.join(out, "case.json")) as f:
+                meta = json.load(f)
+            with open(os.path.join(out, "sim.log")) as f:
+                log = f.read()
+        except OSError:
+            continue
+        for point in meta.get("cover", {}):
+            reached.setdefault(point, []).append(r.name)
+        for pattern, names in TB_COVER:
+            m = re.search(pattern, log)
+            if not m:
+                continue
+            for name, value in zip(names, m.groups()):
+                if name and int(value):
+                    reached.setdefault(name, []).append(r.name)
+    return reached
+
+
+def merge_coverage(results):
+    files = sorted(glob.glob(os.path.join(BUILD, "run", "*", "coverage.dat"))
+                   + glob.glob(os.path.join(BUILD, "unit", "*", "coverage.dat")))
     if not files:
         print("coverage: no coverage data written")
-        return
+        return False
     merged = os.path.join(BUILD, "coverage.dat")
-    subprocess.run(["verilator_coverage", "--write", merged] + files, cwd=ROOT)
-    p = subprocess.run(["verilator_coverage", "--annotate", os.path.join(BUILD, "coverage_annotated"), merged],
-                       cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    summary = [l for l in p.stdout.splitlines() if re.match(r"\s*(line|branch|toggle|expr)\s*:", l)]
-    print(f"coverage: {len(files)} runs merged into {os.path.relpath(merged, ROOT)} (testbench included)")
-    for line in summary:
-        print("coverage: " + " ".join(line.split()))
-    if not summary:
-        print("coverage: no summary from verilator_coverage")
+    code = subprocess.run(["verilator_coverage", "--write", merged] + files, cwd=ROOT).returncode
+    if code != 0 or not os.path.exists(merged):
+        print("coverage: verilator_coverage could not merge the runs")
+        return False
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(BUILD, "coverage_annotated"), merged],
+                   cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    print(f"coverage: {len(files)} runs merged into {os.path.relpath(merged, ROOT)}")
+    points = os.path.join(BUILD, "cover_points.json")
+    with open(points, "w") as f:
+        json.dump(cover_points(results), f, indent=1)
+    code = subprocess.run([sys.executable, os.path.join(ROOT, "scripts", "coverage_report.py"), merged,
+                           "--points", points, "--holes", "12"], cwd=ROOT).returncode
+    return code == 0
 
 
 if __name__ == "__main__":

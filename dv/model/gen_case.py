@@ -28,6 +28,8 @@ BASE_SETTINGS = {
 }
 RING_BASE = 0x0080000000
 IRQ_ENABLE_ALL = 0x1FF
+# A frame whose short exposure ended this close before a reset may still be leaving the output
+RESET_MARGIN = 10000
 
 
 def load_case(path):
@@ -52,6 +54,8 @@ class Builder:
         self.cycle = 0
         self.timing = dict(case.get("timing", {}))
         self.snap_count = 0
+        self.short_end = {}  # frame index -> cycle its last short beat was sent
+        self.maybe = set()  # frames that a reset may cut or lose at the output
 
     # COMMAND HELPERS
     def idle(self, n):
@@ -274,6 +278,7 @@ class Builder:
                     self.program(fr["settings"])
                     programmed[f] = True
             if n == 0 and dest == LONG:
+                self.memory_settings(fr.get("memory", {}))
                 if fr.get("disable_before"):
                     self.idle(SETTLE)
                     self.ctrl_write(0)
@@ -308,7 +313,16 @@ class Builder:
                 last_long_sof = self.cycle
 
             # beats
+            reset_at = None
+            if take_short:
+                for fault in fr.get("faults", []):
+                    if fault["kind"] == "reset" and fault.get("line", 0) == n:
+                        reset_at = fault
+            cut_by_reset = False
             for k in range(len(beats)):
+                if reset_at is not None and k == reset_at.get("beat", len(beats) // 2):
+                    cut_by_reset = True
+                    break
                 if gap_pct and self.rng.random() * 100 < gap_pct:
                     self.idle(int(self.rng.integers(1, 4)))
                 sof = int(n == 0 and k == 0)
@@ -316,10 +330,26 @@ class Builder:
                 self.cmds.append(("B", dest, int(beats[k][0]), int(beats[k][1]), sof, last, f))
                 self.cycle += 1
 
+            if cut_by_reset:
+                # The rest of frame f is never sent. The next frame starts from the reset state.
+                if fl > f + 1 or (fl == f + 1 and nl > 0):
+                    raise RuntimeError("reset in frame %d after the next long frame started" % f)
+                if f + 1 < count:
+                    programmed[f + 1] = True
+                self.reset_point(f, reset_at, frames[f + 1]["settings"] if f + 1 < count else None)
+                short_done[f] = True
+                emitted_long[f] = len(long_lines[f])
+                fs, ns, fl, nl = f + 1, 0, f + 1, 0
+                last_type = None
+                last_long_sof = None
+                slot_start = None
+                continue
+
             last_type = dest
             if take_short:
                 ns += 1
                 if ns == len(short_lines[fs]):
+                    self.short_end[fs] = self.cycle
                     self.after_short(fs, frames[fs])
                     short_done[fs] = True
                     fs += 1
@@ -333,6 +363,58 @@ class Builder:
 
         self.final_check(frames)
         return frames
+
+    def memory_settings(self, mem):
+        for key in ("rlat", "blat", "bw"):
+            if key in mem:
+                self.cmds.append(("M", key, int(mem[key])))
+
+    def reset_point(self, f, fault, next_settings):
+        """Reset in frame f, then the checks of the first cycles after it and a fresh setup."""
+        for g, end in self.short_end.items():
+            if self.cycle - end < RESET_MARGIN:
+                self.maybe.add(g)
+        cycles = int(fault.get("cycles", 16))
+        self.cmds.append(("Z", cycles, int(fault.get("min_reads", 0))))
+        self.cycle += cycles + 2
+        self.pending = self.fields.reset()
+        self.ctrl = 0
+        self.apply_outstanding = False
+
+        # An APB write and a long start of frame in the first cycle after reset. The block is
+        # disabled, so the beat is discarded.
+        beat = int(fault.get("beat_data", 0x01230456))
+        self.cmds.append(("X", regs.ADDR["IRQ_ENABLE"], IRQ_ENABLE_ALL, LONG, beat & 0xFFFF, beat >> 16, 1, 0))
+        self.cycle += 8
+        for name, addr, value, mask in self.reset_reads():
+            self.cmds.append(("R", addr, value, mask))
+            self.cycle += 4
+
+        self.write(regs.ADDR["RING_BASE_LO"], RING_BASE & 0xFFFFFF00)
+        self.write(regs.ADDR["RING_BASE_HI"], (RING_BASE >> 32) & 0xFF)
+        if next_settings is not None:
+            self.program(next_settings)
+        self.ctrl_write(regs.CTRL_ENABLE)
+        self.idle(int(fault.get("idle_after", 16)))
+
+    def reset_reads(self):
+        """Registers read back right after a reset: (name, address, value, mask)."""
+        reset = self.fields.reset()
+        out = [
+            ("IRQ_ENABLE", regs.ADDR["IRQ_ENABLE"], IRQ_ENABLE_ALL, 0x1FF),
+            ("CTRL", regs.ADDR["CTRL"], 0, 0x7),
+            ("STATUS", regs.ADDR["STATUS"], 0, 0x3F),
+            ("IRQ_STATUS", regs.ADDR["IRQ_STATUS"], 0, 0x1FF),
+            ("FRAME_STATUS", regs.ADDR["FRAME_STATUS"], 0, 0xFFFFFFFF),
+            ("SFIFO_PEAK", regs.ADDR["SFIFO_PEAK"], 0, 0x1FFF),
+            ("RING_BASE_LO", regs.ADDR["RING_BASE_LO"], 0, 0xFFFFFF00),
+            ("RING_BASE_HI", regs.ADDR["RING_BASE_HI"], 0, 0xFF),
+        ]
+        for k, addr in enumerate(regs.ERR_CNT_ADDR):
+            out.append(("ERR_CNT%d" % k, addr, 0, 0xFFFF))
+        for addr in sorted(self.fields.by_addr):
+            out.append(("shadow", addr, self.fields.word(reset, addr), 0xFFFFFFFF))
+        return out
 
     def mem_faults_before_short(self, f, fr):
         width = fr["settings"]["WIDTH"]
@@ -371,6 +453,8 @@ class Builder:
                 self.idle(action["cycles"])
             elif kind == "write":
                 self.write(int(action["addr"], 0), int(action["data"], 0))
+            elif kind == "memory":
+                self.memory_settings(action)
 
     def snapshot(self, what, action):
         key = self.snap_count
@@ -396,7 +480,7 @@ class Runner(im.Model):
     def on_event(self, ev):
         if ev[0] == "SNAP":
             self.snaps[ev[1]] = {
-                "frames": len(self.outputs),
+                "frames": self.frame_count,
                 "bank": self.bank,
                 "stat_valid": self.stat_valid,
                 "stat_err": self.stat_err,
@@ -405,6 +489,10 @@ class Runner(im.Model):
                 "frame_status": self.frame_status,
                 "published": list(self.published),
             }
+
+
+def case_max_width(case):
+    return int(case.get("build", {}).get("MAX_WIDTH", 3840))
 
 
 def expand_checks(cmds, snaps, case):
@@ -473,6 +561,10 @@ def expand_checks(cmds, snaps, case):
                     mask |= 1 << (2 + regs.ERR_BIT[name])
             out.append(("R", regs.ADDR["IRQ_STATUS"], irq & mask, mask))
             out.append(("R", regs.ADDR["ID"], regs.ID_VALUE, 0xFFFFFFFF))
+            if action.get("peak"):
+                # SFIFO_PEAK is reported in the log and must stay in [lo, hi), hi 0 for no bound
+                lo, hi = action["peak"] if isinstance(action["peak"], list) else (0, case_max_width(case))
+                out.append(("Q", regs.ADDR["SFIFO_PEAK"], 0x1FFF, int(lo), int(hi)))
     return out
 
 
@@ -498,8 +590,15 @@ def format_stim(cmds):
             lines.append("P %03x %08x %08x %d" % (c[1], c[2], c[3], c[4]))
         elif kind == "M":
             lines.append("M " + " ".join(str(v) for v in c[1:]))
-        elif kind in ("S", "T", "Z"):
+        elif kind in ("S", "T"):
             lines.append("%s %d" % (kind, c[1]))
+        elif kind == "Z":
+            lines.append("Z %d %d" % (c[1], c[2]))
+        elif kind == "X":
+            _, addr, data, dest, d0, d1, sof, last = c
+            lines.append("X %03x %08x %d %08x %d %d" % (addr, data, dest, (d1 << 16) | d0, sof, last))
+        elif kind == "Q":
+            lines.append("Q %03x %08x %d %d" % (c[1], c[2], c[3], c[4]))
         else:
             raise ValueError("unknown command %r" % (c,))
     if pending_idle:
@@ -508,12 +607,26 @@ def format_stim(cmds):
     return "\n".join(lines) + "\n"
 
 
-def format_expect(outputs, frames):
+def format_expect(outputs, frames, resets=(), maybe=()):
     lines = []
-    for of in outputs:
+    marks = {}
+    for position, cut in resets:
+        marks.setdefault(position, []).append(cut)
+
+    def reset_marks(position):
+        for cut in marks.get(position, []):
+            # frames cut by the reset: their beats so far are not compared, and they may not start
+            for _ in cut:
+                lines.append("F any x")
+            lines.append("Z")
+
+    for index, of in enumerate(outputs):
+        reset_marks(index)
         fr = frames[of.tag] if of.tag is not None else {}
         exp = fr.get("expect", {})
         mode = exp.get("mode", of.mode)
+        if mode == "exact" and of.tag in maybe:
+            mode = "maybe"
         err = str(exp.get("err", of.err))
         lines.append("F %s %s" % (mode, err))
         if mode == "any":
@@ -522,25 +635,57 @@ def format_expect(outputs, frames):
             if err != "1":
                 user &= 3
             lines.append("D %010x %d %d" % (data, user, last))
+    reset_marks(len(outputs))
     return "\n".join(lines) + "\n"
+
+
+def cover_points(case, model, frames, b):
+    """Cover points that this case reaches in frames whose output is compared."""
+    def mode(of):
+        return frames[of.tag].get("expect", {}).get("mode", of.mode) if of.tag is not None else of.mode
+
+    checked = {of.tag for of in model.outputs if mode(of) != "any"}
+    exact = [of.tag for of in model.outputs if mode(of) == "exact"]
+    cover = {}
+    for name, tags in model.cover.items():
+        n = sum(1 for t in tags if t in checked)
+        if name in ("frame_cut",):
+            n = sum(1 for t in tags if any(e is not None and t is not None and e > t for e in exact))
+            name = "frame_cut_then_good"
+        if n:
+            cover[name] = n
+    final = case.get("final", {}).get("counters", {})
+    overflow = final.get("OVERFLOW", model.err_cnt[regs.ERR_BIT["OVERFLOW"]])
+    if overflow and model.outputs and mode(model.outputs[-1]) == "exact":
+        cover["overflow_recovered"] = 1
+    return cover
 
 
 def generate(case, outdir, seed=None):
     b = Builder(case, seed)
     frames = b.build()
     model = Runner(b.max_width, b.in_bits, b.max_stagger)
-    events = [c for c in b.cmds if c[0] in ("B", "W", "FAULT", "SNAP")]
+    events = []
+    for c in b.cmds:
+        if c[0] in ("B", "W", "FAULT", "SNAP", "Z"):
+            events.append(c)
+        elif c[0] == "X":
+            events.append(("W", c[1], c[2]))
+            events.append(("B", c[3], c[4], c[5], c[6], c[7], None))
     outputs = model.run(events)
     cmds = expand_checks(b.cmds, model.snaps, case)
     os.makedirs(outdir, exist_ok=True)
     with open(os.path.join(outdir, "stim.txt"), "w") as f:
         f.write(format_stim(cmds))
     with open(os.path.join(outdir, "expect.txt"), "w") as f:
-        f.write(format_expect(outputs, frames))
+        f.write(format_expect(outputs, frames, model.resets, b.maybe))
     meta = {
         "build": {"MAX_WIDTH": b.max_width, "IN_BITS": b.in_bits, "MAX_STAGGER": b.max_stagger},
         "frames": [{"tag": of.tag, "lines": int(of.data.shape[0]), "width": int(of.data.shape[1]),
                     "err": of.err, "bypass": of.bypass} for of in outputs],
+        "resets": [{"before_output": pos, "cut": cut} for pos, cut in model.resets],
+        "cover": cover_points(case, model, frames, b),
+        "maybe": sorted(b.maybe),
         "cycles": b.cycle,
     }
     with open(os.path.join(outdir, "case.json"), "w") as f:

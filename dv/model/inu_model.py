@@ -133,6 +133,21 @@ class Model:
         self.prev_out = None
         self.mem_faults = {}  # tag -> list of (kind, line, burst)
         self.published = []  # (tag or None, stats) in publish order
+        self.resets = []  # (outputs before the reset, tags of the frames it cut)
+        self.cover = {}  # cover point -> frames that reached it
+
+    # RESET
+    # Everything but the record of past outputs returns to its reset state. Frames whose short
+    # exposure had started are cut, and the block forgets its reference buffers.
+    def reset(self):
+        cut = [sf.tag for sf in self.shorts]
+        if self.ex[SHORT].frame is not None and self.ex[SHORT].state != "idle" \
+                and self.ex[SHORT].frame.tag not in cut and not self.ex[SHORT].frame.ended:
+            cut.append(self.ex[SHORT].frame.tag)
+        keep = (self.outputs, self.published, self.mem_faults, self.resets, self.cover)
+        Model.__init__(self, self.max_width, self.in_bits, self.max_stagger)
+        self.outputs, self.published, self.mem_faults, self.resets, self.cover = keep
+        self.resets.append((len(self.outputs), cut))
 
     # REGISTERS
     def count_error(self, k):
@@ -168,6 +183,8 @@ class Model:
                 self.apb_write(ev[1], ev[2])
             elif kind == "FAULT":
                 self.mem_faults.setdefault(ev[1], []).append(ev[2:])
+            elif kind == "Z":
+                self.reset()
             else:
                 self.on_event(ev)
         pending = [s.tag for s in self.shorts]
@@ -345,9 +362,11 @@ class Model:
         lin_s = px.linearize(sht, cfg["BLACK_S"], cfg["PWL_S"], self.in_bits)
         lclip = (lng & mask) >= cfg["CLIP_L"]
         merged = px.merge(lin_l, lin_s, lclip, absent, cfg)
+        self.cover_merge(sf, lng, sht, lin_l, lin_s, lclip, absent, cfg, rows)
 
         stats = px.frame_stats(merged, cfg)
         if self.lock:
+            self.hit(sf, "stat_lock_overrun")
             self.irq_status |= regs.IRQ_STAT_OVERRUN
             self.err_cnt[6] = min(self.err_cnt[6] + 1, 0xFFFF)
         else:
@@ -360,6 +379,8 @@ class Model:
         filtered, bypass = self.temporal(sf, merged, rows)
 
         if cfg["SNR_EN"]:
+            if rows < sf.height:
+                self.hit(sf, "snr_flush_cut")
             code = px.compress(filtered, cfg["comp"])
             out = px.expand(px.snr_codes(code, cfg), cfg["comp"])
         else:
@@ -383,6 +404,25 @@ class Model:
         self.frame_status = ctx.err
         self.irq_status |= regs.IRQ_FRAME_DONE
 
+    # COVER POINTS
+    def hit(self, sf, name):
+        self.cover.setdefault(name, []).append(sf.tag)
+
+    def cover_merge(self, sf, lng, sht, lin_l, lin_s, lclip, absent, cfg, rows):
+        top = (1 << self.in_bits) - 1
+        if (lclip & ~absent & ((sht & top) == top)).any():
+            self.hit(sf, "both_clipped")
+        ss = np.minimum((lin_s * cfg["RATIO"] + 128) >> 8, px.PIX_MAX)
+        gw = px.ghost_weight(px.ghost_metric(lin_l, lin_s, ss, absent, cfg), cfg["GHOST_LUT"])
+        if ((gw == 256) & ~absent & ~lclip).any():
+            self.hit(sf, "ghost_weight_max")
+        if cfg["STAGGER"] == 0:
+            self.hit(sf, "stagger_0")
+        if cfg["STAGGER"] == self.max_stagger:
+            self.hit(sf, "stagger_max")
+        if rows < sf.height:
+            self.hit(sf, "frame_cut")
+
     # TEMPORAL FILTER
     def temporal(self, sf, merged, rows):
         ctx = sf.ctx
@@ -400,6 +440,16 @@ class Model:
         prev_bad = self.prev_out is not None and self.prev_out.ctx.err != 0
         bypass = (not rbuf.written or prev_bad or rbuf.width != width
                   or rbuf.height != height or rbuf.base != cfg["ref_base"][rb])
+        if not rbuf.written:
+            self.hit(sf, "tnr_bypass_first")
+        elif prev_bad:
+            self.hit(sf, "tnr_bypass_bad")
+        elif rbuf.width != width or rbuf.height != height:
+            self.hit(sf, "tnr_bypass_geometry")
+        elif rbuf.base != cfg["ref_base"][rb]:
+            self.hit(sf, "tnr_bypass_base")
+        if not bypass and (abs(cfg["DXs"]) >= width or abs(cfg["DYs"]) >= height):
+            self.hit(sf, "tnr_offset_outside")
         faults = self.mem_faults.get(sf.tag, [])
         if bypass:
             y = merged

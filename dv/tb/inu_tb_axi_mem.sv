@@ -132,6 +132,8 @@ module inu_tb_axi_mem
   u64_t stat_interleaved;  // R beats whose ID differs from the previous beat mid-burst
   int unsigned prev_rid;
   bit prev_rmid;  // previous R beat was not the last of its burst
+  u64_t stat_rd_err[IdN];  // error bursts whose last R beat was taken
+  u64_t stat_wr_err[IdN];  // error responses taken on B
 
   initial begin
     awready_o = 1'b0;
@@ -160,6 +162,8 @@ module inu_tb_axi_mem
     for (int i = 0; i < IdN; i++) begin
       rd_count[i] = 0;
       wr_count[i] = 0;
+      stat_rd_err[i] = 0;
+      stat_wr_err[i] = 0;
     end
     forget();
   end
@@ -336,6 +340,7 @@ module inu_tb_axi_mem
         burst_addr = b_q[0].addr >> 8;
         pending_writes[burst_addr]--;
         if (b_q[0].id == 0) ring_readable[burst_addr] = 1'b1;
+        if (b_q[0].resp != RespOkay) stat_wr_err[b_q[0].id]++;
         void'(b_q.pop_front());
         b_active = 1'b0;
       end
@@ -387,6 +392,7 @@ module inu_tb_axi_mem
           burst_addr = r_q[r_id][0].addr >> 8;
           reads_open[burst_addr]--;
           reads_outstanding--;
+          if (r_q[r_id][0].err) stat_rd_err[r_id]++;
           void'(r_q[r_id].pop_front());
         end
         r_active = 1'b0;
@@ -470,6 +476,13 @@ module inu_tb_axi_mem
              stat_wr_bursts, stat_max_reads);
     $display("memory: %0d data beats in %0d busy cycles (%0d per mille) of %0d, %0d interleaved read beats, bw %0d%%",
              stat_beats, stat_busy, stat_beats * 1000 / (stat_busy + 1), span, stat_interleaved, bw);
+    $display("cover: slverr ring read %0d, ring write %0d, reference read %0d, reference write %0d",
+             stat_rd_err[0], stat_wr_err[0], stat_rd_err[1], stat_wr_err[1]);
+  endfunction
+
+  // Write bursts taken and not yet answered.
+  function automatic int unsigned writes_open();
+    return aw_q.size() + b_q.size();
   endfunction
 
   // Writes, reads or bursts left open at the end of a case.

@@ -21,7 +21,8 @@ module inu_tb_scoreboard
   typedef enum int unsigned {
     MODE_EXACT,
     MODE_STRUCT,
-    MODE_ANY
+    MODE_ANY,
+    MODE_MAYBE  // exact, but the next reset may cut it or drop it
   } mode_e;
 
   typedef struct {
@@ -60,6 +61,7 @@ module inu_tb_scoreboard
   longint unsigned beats_seen = 0;
   longint unsigned last_beat_cycle = 0;
   int out_fd = 0;
+  int unsigned resets_cut = 0;  // resets that cut a frame at the output
 
   initial begin
     tready_o = 1'b0;
@@ -107,6 +109,7 @@ module inu_tb_scoreboard
             "exact": e.mode = MODE_EXACT;
             "struct": e.mode = MODE_STRUCT;
             "any": e.mode = MODE_ANY;
+            "maybe": e.mode = MODE_MAYBE;
             default: return bad_line(path, line_no, text);
           endcase
           case (b)
@@ -159,18 +162,27 @@ module inu_tb_scoreboard
   endtask
 
   // Reset point: what is left of the frame in progress, and any frame before the Z marker that
-  // had not started, is dropped.
+  // had not started, is dropped. Only frames of mode any or maybe may be cut or lost.
   function automatic void reset_point();
     int unsigned skipped_frames;
     skipped_frames = 0;
     if (in_frame) begin
       tb_note($sformatf("reset: frame %0d dropped after %0d beats", frame_index, beat_index));
+      if (cur_mode != MODE_ANY && cur_mode != MODE_MAYBE) begin
+        tb_fail($sformatf("reset cut frame %0d (expect.txt line %0d) after %0d beats, and it may not be lost",
+                          frame_index, cur_frame_line, beat_index));
+      end
+      resets_cut++;
     end
     in_frame = 1'b0;
     while (pos < exp_q.size() && exp_q[pos].kind != EXP_RESET) begin
       if (exp_q[pos].kind == EXP_FRAME) begin
         skipped_frames++;
         frame_index++;
+        if (exp_q[pos].mode != MODE_ANY && exp_q[pos].mode != MODE_MAYBE) begin
+          tb_fail($sformatf("frame %0d (expect.txt line %0d) never started before the reset, and it may not be lost",
+                            frame_index, exp_q[pos].file_line));
+        end
       end
       pos++;
     end
@@ -279,7 +291,7 @@ module inu_tb_scoreboard
       logic [2:0] mask;
       e = exp_q[pos];
       mask = 3'b011;
-      if (cur_mode == MODE_EXACT && data != e.data) begin
+      if ((cur_mode == MODE_EXACT || cur_mode == MODE_MAYBE) && data != e.data) begin
         mismatch("data", e.file_line, e.data, e.user, e.last, data, user, last);
       end else if ((user & mask) != (e.user & mask) || last != e.last) begin
         mismatch("flags", e.file_line, e.data, e.user, e.last, data, user, last);

@@ -15,8 +15,19 @@ module tb_top
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #(Period / 2) clk = ~clk;
+
+  // The reset falls before the first clock edge. From a random initial state the block's reset
+  // synchronizer can start low, and then its flops see no reset edge and keep their random
+  // values until the first clock edge resets them. Assertions are therefore off until two
+  // clock edges have passed in reset. Later resets keep them on.
+  initial begin
+    $assertoff;
+    #(Period / 8) rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #(Period / 8) $asserton;
+  end
 
   // SETTINGS
   string case_dir;
@@ -241,6 +252,8 @@ module tb_top
     longint unsigned b;
     longint unsigned c;
     longint unsigned d;
+    longint unsigned e;
+    longint unsigned f;
     string key;
     int unsigned file_line;
   } cmd_t;
@@ -273,13 +286,33 @@ module tb_top
       c.b = 0;
       c.c = 0;
       c.d = 0;
+      c.e = 0;
+      c.f = 0;
       c.key = "";
       if (tag.len() != 1) return bad_stim(path, line_no, text);
       case (tag)
-        "I", "S", "T", "Z": begin
+        "I", "S", "T": begin
           n = $sscanf(text, "%s %d", tag, c.a);
           if (n != 2) return bad_stim(path, line_no, text);
           if (tag != "S") est_cycles += c.a;
+        end
+        "Z": begin
+          string words[$];
+          split(text, words);
+          if (words.size() < 2 || words.size() > 3) return bad_stim(path, line_no, text);
+          n = $sscanf(words[1], "%d", c.a);
+          if (words.size() == 3) n = $sscanf(words[2], "%d", c.b);
+          est_cycles += c.a;
+        end
+        "X": begin
+          n = $sscanf(text, "%s %h %h %d %h %d %d", tag, c.a, c.b, c.c, c.d, c.e, c.f);
+          if (n != 7 || c.c > 1 || c.e > 1 || c.f > 1) return bad_stim(path, line_no, text);
+          est_cycles += 8;
+        end
+        "Q": begin
+          n = $sscanf(text, "%s %h %h %d %d", tag, c.a, c.b, c.c, c.d);
+          if (n != 5) return bad_stim(path, line_no, text);
+          est_cycles += 64;
         end
         "B": begin
           n = $sscanf(text, "%s %d %h %d %d", tag, c.a, c.b, c.c, c.d);
@@ -342,6 +375,8 @@ module tb_top
   // SEQUENCER
   longint unsigned cycle = 0;
   bit finished_ok = 1'b0;
+  int unsigned resets_seen = 0;
+  int unsigned resets_with_reads = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -376,7 +411,33 @@ module tb_top
           u_sb.set_ready(int'(c.a));
         end
         "T": u_sb.hold_ready(int'(c.a));
-        "Z": do_reset(c.a);
+        "Z": begin
+          tb_note($sformatf("reset for %0d cycles with %0d read bursts and %0d writes outstanding",
+                            c.a, u_mem.reads_outstanding, u_mem.writes_open()));
+          if (u_mem.reads_outstanding < c.b) begin
+            tb_fail($sformatf("stim.txt line %0d: reset with %0d read bursts outstanding, the case needs %0d",
+                              c.file_line, u_mem.reads_outstanding, c.b));
+          end
+          resets_seen++;
+          if (u_mem.reads_outstanding != 0) resets_with_reads++;
+          do_reset(c.a);
+        end
+        "X": begin
+          // an APB write and a stream beat that start in the same cycle
+          fork
+            u_apb.write(c.a[11:0], c.b[31:0], 4'hF);
+            u_stream.send(c.c[0], c.d[31:0], c.e[0], c.f[0]);
+          join
+        end
+        "Q": begin
+          logic [31:0] value;
+          u_apb.read(c.a[11:0], value);
+          $display("tb_top: APB read 0x%03h = %0d (0x%08h)", c.a[11:0], value & c.b[31:0], value);
+          if ((value & c.b[31:0]) < c.c || (c.d != 0 && (value & c.b[31:0]) >= c.d)) begin
+            tb_fail($sformatf("stim.txt line %0d: APB read 0x%03h gave %0d, outside %0d to %0d",
+                              c.file_line, c.a[11:0], value & c.b[31:0], c.c, c.d));
+          end
+        end
         "E": begin
           wait_end();
           return;
@@ -458,6 +519,8 @@ module tb_top
     $display("tb_top: %0d cycles, %0d output beats, %0d input beats, %0d APB accesses (%0d wait states)",
              cycle, u_sb.beats_seen, u_stream.beats_sent, u_apb.accesses, u_apb.wait_states);
     u_mem.report();
+    $display("cover: resets %0d, with reads outstanding %0d, cutting an output frame %0d", resets_seen,
+             resets_with_reads, u_sb.resets_cut);
     if (error_count == 0 && finished_ok) begin
       $display("TEST PASSED");
     end else begin

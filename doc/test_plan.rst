@@ -1,0 +1,94 @@
+Inuvik-ISP test plan
+====================
+
+We verify every feature of the interface and datapath notes with top-level cases that are compared beat for beat with the reference model, and with the unit testbenches of the hardest units. A feature counts as covered when a case that exercises it passes. Every top-level case starts from a random initial state (see the verification note), and every case and cover point below is run by ``make test`` and checked by ``make coverage``.
+
+Features and cases
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Feature
+     - Cases
+     - Cover points
+   * - Plain path through the ring, all shipped builds
+     - ``smoke``, ``smoke_1280_10_8``, ``smoke_4096_14_64``, ``strip_3840``
+     -
+   * - Stagger from 0 to ``MAX_STAGGER``
+     - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``max_stagger8_dense``
+     - ``stagger_0``, ``stagger_max``
+   * - Merge: ratio, knee, clipping, ghost detection
+     - ``ratio_1``, ``ratio_16``, ``clip_both``, ``ghost_rect``, ``accuracy``
+     - ``both_clipped``, ``ghost_weight_max``
+   * - Temporal filter: blend, offsets, bypass rules, compander change
+     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``
+     - ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``, ``tnr_offset_outside``
+   * - Spatial filter and its flush
+     - ``snr_edges``, ``snr_noise``, ``cut_frame``, ``cut_3840``
+     - ``snr_flush_cut``
+   * - Statistics, publish and lock
+     - ``stats_b2b``, ``stats_lock``
+     - ``stat_lock_overrun``
+   * - Register shadowing and contexts
+     - ``regs_b2b``, ``width_change_ring``, ``enable_between``
+     -
+   * - Geometry errors, cut and missing frames
+     - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
+     - ``frame_cut_then_good``
+   * - Error responses on each stream
+     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr``
+     - ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``
+   * - Overflow of the short FIFO and recovery
+     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``
+     - ``overflow_recovered``
+   * - Reset under traffic and the first cycle after it
+     - ``reset_mid_frame`` (plain path, stagger 8), ``reset_mid_tnr`` (temporal and spatial filters on)
+     - ``reset_mid_frame``, ``reset_reads_outstanding``
+   * - Bandwidth, noise and accuracy targets
+     - ``bw_4k60``, ``bw_3840_dense``, ``noise_tnr``, ``accuracy``
+     -
+
+Cover points
+------------
+
+Cover points come from two places. The case generator records which points the model reaches in frames whose output is compared (not ``any``), and the testbench prints its own counters (``cover:`` lines in the log). ``make coverage`` counts a point only from a passing case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reached when
+   * - ``stagger_0``, ``stagger_max``
+     - a compared frame runs at stagger 0, or at the build's ``MAX_STAGGER``
+   * - ``both_clipped``
+     - a pixel has its long code at or above ``CLIP_L`` and its short code at full scale
+   * - ``ghost_weight_max``
+     - the ghost weight of a pixel with a present, unclipped long exposure is 256
+   * - ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``
+     - the temporal filter bypasses a frame for that reason (first frame after enable or reset, frame after a bad frame, stored ``WIDTH`` or ``HEIGHT`` differs, stored base differs)
+   * - ``tnr_offset_outside``
+     - a filtered frame has ``DX`` or ``DY`` at least its width or height
+   * - ``snr_flush_cut``
+     - a frame cut short leaves the spatial filter
+   * - ``frame_cut_then_good``
+     - a cut frame is followed by an exactly compared frame
+   * - ``stat_lock_overrun``
+     - a frame ends while ``STAT_LOCK`` is set
+   * - ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``
+     - the memory model answers a burst of that stream with ``SLVERR``
+   * - ``overflow_recovered``
+     - a case counts ``OVERFLOW`` and its last frame is compared exactly
+   * - ``reset_mid_frame``, ``reset_reads_outstanding``
+     - a reset is asserted in mid-frame, and with read bursts outstanding
+
+Code coverage
+-------------
+
+``make coverage`` builds every testbench with Verilator coverage, merges the data of all runs, and reports line and branch coverage of ``rtl/`` per unit and in total, read from the merged coverage file. The target is 90% of lines and of branches. A point can be excluded only by a line in ``dv/coverage_waivers.txt`` (file, line range, reason), and the report lists every waiver and any waiver that no longer matches a point.
+
+Reset
+-----
+
+A reset fault asserts ``rst_ni`` for 20 to 40 cycles in the middle of a short line, and the case fails unless read bursts are outstanding at that moment. The frames cut by the reset are expected as ``any``, and frames that ended shortly before it as ``maybe``. In the first cycle after the reset an APB write of ``IRQ_ENABLE`` and a long start of frame start together: the write must complete, and the beat must be discarded because the block is disabled. Every register is then read back at its reset value, the block is programmed again from the reset state, and the following frames must match the model exactly, including the bypass of the first temporal frame.
