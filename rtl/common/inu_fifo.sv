@@ -1,7 +1,7 @@
 // Show-ahead FIFO in flops with full, empty and fill level.
 module inu_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 4,
     localparam int unsigned LevelW = $clog2(DEPTH + 1)
 ) (
     input  logic              clk_i,

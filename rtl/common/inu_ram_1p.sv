@@ -1,7 +1,7 @@
 // One-port RAM wrapper with one cycle of read latency.
 module inu_ram_1p #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH = 32,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
@@ -12,11 +12,16 @@ module inu_ram_1p #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-`ifdef INU_ASAP7_MACROS
   // Arrays past 4,096 bits go to ASAP7 macros in synthesis, because the flow refuses larger
   // inferred memories. Smaller ones stay in flops.
-  localparam int unsigned MacroMinBits = 4097;
-  if (DEPTH * WIDTH >= MacroMinBits) begin : g_macro
+`ifdef INU_ASAP7_MACROS
+  localparam bit UseMacro = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef INU_ASAP7_MACROS
     inu_ram_macro #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
@@ -28,10 +33,8 @@ module inu_ram_1p #(
         .wdata_i(wdata_i),
         .rdata_o(rdata_o)
     );
-  end else begin : g_flops
-`else
-  begin : g_model
 `endif
+  end else begin : g_model
 
     // BEHAVIOURAL MODEL
     logic [WIDTH-1:0] mem_q[DEPTH];

@@ -1,7 +1,7 @@
 // RAM wrapper with one read and one write port, one cycle of read latency.
 module inu_ram_1r1w #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH = 32,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
@@ -13,11 +13,16 @@ module inu_ram_1r1w #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-`ifdef INU_ASAP7_MACROS
   // Arrays past 4,096 bits go to ASAP7 register files in synthesis, because the flow refuses
   // larger inferred memories. Smaller ones stay in flops.
-  localparam int unsigned MacroMinBits = 4097;
-  if (DEPTH * WIDTH >= MacroMinBits) begin : g_macro
+`ifdef INU_ASAP7_MACROS
+  localparam bit UseMacro = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef INU_ASAP7_MACROS
     inu_regfile_macro #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
@@ -30,10 +35,8 @@ module inu_ram_1r1w #(
         .raddr_i(raddr_i),
         .rdata_o(rdata_o)
     );
-  end else begin : g_flops
-`else
-  begin : g_model
 `endif
+  end else begin : g_model
 
     // BEHAVIOURAL MODEL
     // A read of the address written in the same cycle returns the old word.

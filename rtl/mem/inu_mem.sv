@@ -231,8 +231,9 @@ module inu_mem
   logic [$clog2(OrderDepth+1)-1:0] order_level;
 
   assign aw_fire = aw_valid_q && m_axi_awready_i;
-  assign aw_pick = ring_urgent ? STREAM_RING :
-      pick_second(wr_req_valid_i, wr_req_i, aw_last_second_q);
+  assign aw_pick = ring_urgent ? STREAM_RING : pick_second(
+      wr_req_valid_i, wr_req_i, aw_last_second_q
+  );
   // The order queue must have room for the burst in the AW register and the new one.
   assign aw_take = open_q && (!aw_valid_q || m_axi_awready_i) &&
       (32'(order_level) + 32'(aw_valid_q) < OrderDepth) &&
@@ -336,9 +337,9 @@ module inu_mem
   end
 
   assign m_axi_wvalid_o = w_valid_q;
-  assign m_axi_wdata_o = w_data_q;
-  assign m_axi_wstrb_o = w_strb_q;
-  assign m_axi_wlast_o = w_last_q;
+  assign m_axi_wdata_o  = w_data_q;
+  assign m_axi_wstrb_o  = w_strb_q;
+  assign m_axi_wlast_o  = w_last_q;
 
   // WRITE RESPONSES, routed by ID
   logic [1:0] wr_rsp_valid_q;
@@ -347,7 +348,7 @@ module inu_mem
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_rsp_valid_q <= '0;
-      wr_rsp_err_q <= 1'b0;
+      wr_rsp_err_q   <= 1'b0;
     end else begin
       wr_rsp_valid_q <= '0;
       if (m_axi_bvalid_i && m_axi_bready_o) begin
@@ -362,7 +363,7 @@ module inu_mem
   assign unused_resp = m_axi_bresp_i[0] ^ m_axi_rresp_i[0];
 
   assign wr_rsp_valid_o = wr_rsp_valid_q;
-  assign wr_rsp_err_o   = wr_rsp_err_q;
+  assign wr_rsp_err_o = wr_rsp_err_q;
 
   // ASSERTIONS
   `INU_ASSERT(ar_hold, ar_valid_q && !m_axi_arready_i |=> ar_valid_q && $stable(m_axi_araddr_o)
