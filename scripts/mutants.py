@@ -4,7 +4,9 @@
 draw: picks lines with shuf across the eight units, half in control logic, and writes the
       table (deliberate test bugs). An existing table only grows.
 run:  applies each row to a copy of the tree and runs the row's test there. A kill is a test
-      failure; a build error or a wall-clock time-out is not.
+      failure; a build error or a wall-clock time-out is not. A survivor passes only through
+      dv/mutants/verdicts.tsv: proved equivalent by its eqy file (run again here), or waived
+      with a reason (two at most).
 """
 import argparse
 import concurrent.futures as cf
@@ -13,11 +15,16 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+VERDICTS = os.path.join(ROOT, "dv", "mutants", "verdicts.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 HEADER = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+VERDICT_HEADER = ["id", "verdict", "proof", "reason"]
+MAX_WAIVED = 2
+EQY_TIMEOUT = 1800
 UNITS = ["rx", "stg", "mem", "mrg", "tnr", "snr", "stat", "csr"]
 QUOTA = {"rx": 4, "stg": 4, "mem": 3, "mrg": 4, "tnr": 4, "snr": 4, "stat": 3, "csr": 4}
 SEED = "inuvik-mutants"
@@ -134,6 +141,75 @@ def draw(units):
     print(f"{len(rows)} rows in the table")
 
 
+def read_verdicts():
+    """Verdicts of surviving rows by id, or raises ValueError on a malformed line."""
+    if not os.path.exists(VERDICTS):
+        return {}
+    verdicts = {}
+    lines = open(VERDICTS).read().splitlines()
+    if not lines or lines[0].split("\t") != VERDICT_HEADER:
+        raise ValueError(f"{os.path.relpath(VERDICTS, ROOT)}: header must be "
+                         + " ".join(VERDICT_HEADER))
+    for num, line in enumerate(lines[1:], 2):
+        if not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(VERDICT_HEADER):
+            raise ValueError(f"{os.path.relpath(VERDICTS, ROOT)}:{num}: {len(fields)} fields")
+        v = dict(zip(VERDICT_HEADER, fields))
+        if v["verdict"] not in ("equivalent", "waived") or not v["reason"].strip():
+            raise ValueError(f"{os.path.relpath(VERDICTS, ROOT)}:{num}: verdict must be "
+                             "equivalent or waived, with a reason")
+        if v["verdict"] == "equivalent" and not v["proof"].endswith(".eqy"):
+            raise ValueError(f"{os.path.relpath(VERDICTS, ROOT)}:{num}: no eqy file")
+        verdicts[v["id"]] = v
+    return verdicts
+
+
+def squash(text):
+    return " ".join(text.split())
+
+
+def find_line(lines, row):
+    """Line number of the row's old text: at its recorded line, else the line that holds it,
+    whitespace aside, and of several such lines the one nearest to the recorded line."""
+    num = int(row["line"])
+    old = squash(row["old"])
+    if num <= len(lines) and old in squash(lines[num - 1]):
+        return num
+    hits = [i + 1 for i, text in enumerate(lines) if old in squash(text)]
+    if not hits:
+        return None
+    return min(hits, key=lambda h: (abs(h - num), h))
+
+
+def prove(row, verdict, gate):
+    """Runs the row's eqy file on the original tree and the mutant copy; (ok, note)."""
+    src = os.path.join(ROOT, verdict["proof"])
+    if not os.path.exists(src):
+        return False, f"missing {verdict['proof']}"
+    out = os.path.join(WORK, "eqy", f"m{int(row['id']):02d}")
+    shutil.rmtree(out, ignore_errors=True)
+    os.makedirs(out)
+    text = open(src).read().replace("@GOLD@", ROOT).replace("@GATE@", gate)
+    cfg = os.path.join(out, "proof.eqy")
+    open(cfg, "w").write(text)
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        p = subprocess.run(["eqy", "-f", "-j", "2", "proof.eqy"], cwd=out, capture_output=True,
+                           text=True, timeout=EQY_TIMEOUT, env=env)
+    except FileNotFoundError:
+        return False, "eqy not found"
+    except subprocess.TimeoutExpired:
+        return False, "eqy timed out"
+    log = p.stdout + p.stderr
+    open(os.path.join(out, "eqy.log"), "w").write(log)
+    if p.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", log):
+        return True, f"proved by {verdict['proof']}"
+    last = [l for l in log.splitlines() if l.strip()][-1:] or ["no output"]
+    return False, f"eqy did not prove it ({last[0].strip()[:120]})"
+
+
 def run_one(row):
     out = os.path.join(WORK, f"m{int(row['id']):02d}")
     shutil.rmtree(out, ignore_errors=True)
@@ -145,15 +221,19 @@ def run_one(row):
     if not os.path.exists(path):
         return row, "line gone"
     lines = open(path).read().split("\n")
-    num = int(row["line"])
-    # A line that moved is found again by its text, if it is there exactly once.
-    if num > len(lines) or row["old"] not in lines[num - 1]:
-        hits = [i + 1 for i, text in enumerate(lines) if row["old"] in text]
-        if len(hits) != 1:
-            return row, "line gone"
-        num = hits[0]
-    lines[num - 1] = lines[num - 1].replace(row["old"], row["new"], 1)
+    num = find_line(lines, row)
+    if num is None:
+        return row, "line gone"
+    text = lines[num - 1]
+    if row["old"] in text:
+        lines[num - 1] = text.replace(row["old"], row["new"], 1)
+    else:
+        # realigned line: the code is replaced whole, its indent and comment kept
+        code, sep, comment = text.partition("//")
+        indent = code[:len(code) - len(code.lstrip())]
+        lines[num - 1] = indent + row["new"] + (" " + sep + comment if sep else "")
     open(path, "w").write("\n".join(lines))
+    row["at"] = num
     try:
         p = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", row["test"],
                             "--jobs", "1"], cwd=out, capture_output=True, text=True,
@@ -173,21 +253,47 @@ def run_one(row):
     return row, "killed"
 
 
+def judge(row, result, verdicts):
+    """(passed, text) of one row from its run result and its entry in the verdict file."""
+    v = verdicts.get(str(row["id"]))
+    if result == "killed":
+        return True, "killed" + (f" (its {v['verdict']} entry is stale)" if v else "")
+    if result != "survived" or v is None:
+        return False, result
+    if v["verdict"] == "waived":
+        return True, f"survived, waived: {v['reason']}"
+    ok, note = prove(row, v, os.path.join(WORK, f"m{int(row['id']):02d}"))
+    return ok, f"survived, {'equivalent' if ok else 'NOT proved'}: {note}; {v['reason']}"
+
+
 def run(units, jobs):
     rows = [r for r in read_table() if r["unit"] in units]
+    try:
+        verdicts = read_verdicts()
+    except ValueError as e:
+        print(f"bad verdict file: {e}")
+        print("0 passed, 1 failed")
+        return 1
     if not rows:
         print("no mutants selected")
         print("0 passed, 1 failed")
         return 1
-    results = []
+    start = time.time()
+    passed = failed = 0
+    waived = sum(1 for v in verdicts.values() if v["verdict"] == "waived")
     with cf.ThreadPoolExecutor(max_workers=jobs) as ex:
-        for row, verdict in ex.map(run_one, rows):
-            results.append((row, verdict))
-            print(f"{'PASS' if verdict == 'killed' else 'FAIL'} mutant {row['id']} {row['unit']} "
-                  f"{row['file']}:{row['line']} {row['old']!r} -> {row['new']!r}: {verdict}")
-    killed = sum(1 for _, v in results if v == "killed")
-    print(f"{killed} passed, {len(results) - killed} failed")
-    return 0 if killed == len(results) else 1
+        for row, result in ex.map(run_one, rows):
+            ok, text = judge(row, result, verdicts)
+            passed, failed = passed + ok, failed + (not ok)
+            where = f"{row['file']}:{row.get('at', row['line'])}"
+            print(f"{'PASS' if ok else 'FAIL'} mutant {row['id']} {row['unit']} {where} "
+                  f"{row['old']!r} -> {row['new']!r}: {text}", flush=True)
+    if waived > MAX_WAIVED:
+        print(f"FAIL {waived} rows waived, {MAX_WAIVED} at most")
+        failed += 1
+    print(f"run time {time.time() - start:.0f} s")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():

@@ -132,12 +132,23 @@ module tb_mrg;
   end
 
   // INPUT SIDE
+  // The payload of an idle cycle is undefined, so it carries random bits
+  function automatic inu_lin_beat_t idle_beat();
+    inu_lin_beat_t beat;
+    for (int b = 0; b < $bits(inu_lin_beat_t); b += 32) begin
+      int unsigned r = $urandom;
+      for (int i = 0; i < 32 && b + i < $bits(inu_lin_beat_t); i++) beat[b+i] = r[i];
+    end
+    return beat;
+  endfunction
+
   task automatic send(input inu_lin_beat_t beat, input int unsigned gap_pct);
     while ($urandom_range(
         99
     ) < gap_pct) begin
       @(negedge clk);
       lin_valid = 1'b0;
+      lin_beat  = idle_beat();
     end
     @(negedge clk);
     lin_valid = 1'b1;
@@ -155,6 +166,7 @@ module tb_mrg;
     do begin
       @(negedge clk);
       lin_valid = 1'b0;
+      lin_beat = idle_beat();
       total = 0;
       for (int k = 0; k < int'(CtxN); k++) total += outstanding[k];
     end while (total != 0);

@@ -1,0 +1,210 @@
+Mutants
+=======
+
+We check the unit testbenches with 30 deliberate one-line faults in the RTL. Each fault is applied to a copy of the tree and the unit testbench of its unit runs on that copy. A mutant is killed when the testbench fails, including by its own cycle watchdog. A build error, a wall-clock time-out or a missing result is no kill. The faults exist only in the copies under ``build/mutants/``, never as switches in the design.
+
+``make mutants`` runs ``scripts/mutants.py run``, which prints one line per row and ends with ``N passed, N failed``. A row passes when its mutant is killed, or when it survives and ``dv/mutants/verdicts.tsv`` explains it, either by an eqy proof that the script runs again on the copy or by a waiver with its reason. Any other row fails the target. At most two rows may be waived. ``--units`` picks units and ``--jobs`` sets how many rows run at once.
+
+The table
+---------
+
+``dv/mutants/mutants.tsv`` holds one row per fault: unit, kind (control or data), file, line, old text, new text and the test that must catch it. It was committed before the first run. Later draws only add rows, and a row leaves the table only when its line is gone or its mutant does not build.
+
+``scripts/mutants.py draw`` chose the lines. For every unit it lists the RTL lines that can carry a fault, which excludes comments, declarations, directives, assertions and lines that no operator changes. The fault of a line is the first operator of a fixed list that matches it, applied once (``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, ``!`` and ``~`` dropped, ``&`` and ``|`` swapped). On a nonblocking assignment only the right-hand side is changed. A line counts as control when it names a handshake, counter, state, flag or pointer signal, and as data otherwise. ``shuf`` with a fixed random source then picks half of each unit's share from its control lines and half from its data lines. The shares are four rows for inu_rx, inu_stg, inu_mrg, inu_tnr, inu_snr and inu_csr, and three for inu_mem and inu_stat.
+
+Lines move as the RTL changes, so the script finds a row's line again by its old text, compared with whitespace collapsed. Where the text occurs more than once, the occurrence nearest to the recorded line number is taken. Each result line prints the line number that was used.
+
+Two rows needed this after the RTL changed under them, and one left the table:
+
+- Row 10 (``ar_valid_q <= 1'b0;`` in inu_mem) now occurs twice. The nearest occurrence is the reset branch, which is the line that was drawn.
+- Row 26 (``zone_q <= 1'b0;`` in inu_csr) was realigned by the formatter.
+- Row 20 (``zone_issue`` in inu_stat) left the table, because its line was rewritten when the statistics read was pipelined and its old text no longer exists. A later draw added row 31 in inu_stat in its place.
+
+Verdicts
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Kind
+     - Fault
+     - Verdict
+   * - 1
+     - rx
+     - control
+     - ``lng_sof && tracked_now`` to ``||``
+     - killed
+   * - 2
+     - rx
+     - control
+     - reset value of ``past_eol_q`` to 1
+     - equivalent, eqy
+   * - 3
+     - rx
+     - data
+     - ingress ``LONG`` to 0
+     - killed
+   * - 4
+     - rx
+     - data
+     - rounding offset ``FracW - 1`` to ``FracW + 1``
+     - killed
+   * - 5
+     - stg
+     - control
+     - ``h_sof || h_sol`` to ``&&``
+     - killed
+   * - 6
+     - stg
+     - control
+     - short FIFO count ``-`` to ``+``
+     - killed
+   * - 7
+     - stg
+     - data
+     - ``beat_go`` to 0
+     - killed
+   * - 8
+     - stg
+     - data
+     - ``read_once_q`` mark to 0
+     - equivalent, eqy
+   * - 9
+     - mem
+     - control
+     - ``aw_fire`` ``&&`` to ``||``
+     - killed
+   * - 10
+     - mem
+     - control
+     - reset value of ``ar_valid_q`` to 1
+     - killed
+   * - 11
+     - mem
+     - data
+     - ``rd_out_q`` decrement to increment
+     - killed
+   * - 12
+     - mrg
+     - control
+     - ``take`` ``&&`` to ``||``
+     - killed
+   * - 13
+     - mrg
+     - control
+     - even metric load ``take && !beat_odd`` to ``||``
+     - killed (new test)
+   * - 14
+     - mrg
+     - data
+     - ``diff2_q`` ``-`` to ``+``
+     - killed
+   * - 15
+     - mrg
+     - data
+     - ``var_l3_q`` ``+`` to ``-``
+     - killed
+   * - 16
+     - snr
+     - control
+     - reset value of ``s0_valid_q`` to 1
+     - waived
+   * - 17
+     - snr
+     - control
+     - ``step_flush`` ``&&`` to ``||``
+     - killed
+   * - 18
+     - snr
+     - data
+     - row clamp ``> 4`` to ``>= 4``
+     - equivalent, eqy
+   * - 19
+     - snr
+     - data
+     - reciprocal step width ``DeltaW + 3`` to ``DeltaW - 3``
+     - killed
+   * - 21
+     - stat
+     - control
+     - ``pub_err_q`` ``!=`` to ``==``
+     - killed
+   * - 22
+     - stat
+     - data
+     - zone change ``!=`` to ``==``
+     - killed
+   * - 23
+     - csr
+     - control
+     - counter ``+`` to ``-``
+     - killed
+   * - 24
+     - csr
+     - control
+     - ``stat_rd_req_o`` to 0
+     - killed
+   * - 25
+     - csr
+     - data
+     - ``irq_status_d & irq_enable_d`` to ``|``
+     - killed
+   * - 26
+     - csr
+     - data
+     - reset value of ``zone_q`` to 1
+     - killed
+   * - 27
+     - tnr
+     - control
+     - ``rd_take`` ``state_q == F_RUN`` to ``!=``
+     - equivalent, eqy
+   * - 28
+     - tnr
+     - control
+     - ``rsp_err_o`` ``&&`` to ``||``
+     - killed
+   * - 29
+     - tnr
+     - data
+     - read address increment to decrement
+     - killed
+   * - 30
+     - tnr
+     - data
+     - reset value of ``active_q`` to 1
+     - killed
+   * - 31
+     - stat
+     - control
+     - zone run ``change`` ``&&`` to ``||``
+     - killed
+
+New test
+--------
+
+Row 13 lets the even metric register of the merge window load in every cycle without a beat while the beat index is even. The index reads as even in such a cycle when the idle payload carries a start-of-frame flag, and the register then holds garbage when the odd beat writes the pair to the line buffer. The merge testbench drove the last beat, or zero, in idle cycles, so the flag never appeared. It now drives random bits on the whole input beat in every cycle without valid, during gaps and while draining, because the payload of such a cycle is undefined. The unmodified RTL passes, and the mutant fails with an output mismatch.
+
+Equivalence proofs
+------------------
+
+Every proof is an eqy file in ``dv/mutants/eqy/``, named after its row. It reads the module that holds the fault, from the original tree as gold and from the mutant copy as gate (``@GOLD@`` and ``@GATE@`` stand for the two tree roots). The script writes the file with both roots filled in to ``build/mutants/eqy/`` and runs it there. Only ``DONE (PASS, rc=0)`` counts. A failed, unknown or timed-out partition fails the row.
+
+- Row 2 (inu_rx_exposure). ``past_eol_q`` is read only together with ``in_line_q``, and every cycle that sets ``in_line_q`` also writes ``past_eol_q``, so its reset value never reaches an output. Because the equivalence rests on that invariant, ``past_eol_q``, ``in_line_q`` and their next-state nets are left out of the matching. One partition then holds both registers of both designs, and the sby strategy with ``abc pdr`` proves it. The other partitions are proved by the same strategy.
+- Row 8 (inu_stg_queue). ``read_once_q`` exists only to feed the ``line_read_once`` assertion. The RTL is read without ``SYNTHESIS``, so the mutated register is elaborated. Yosys drops concurrent assertions on reading, the register then drives nothing, and the sat strategy finds both designs equal.
+- Row 18 (inu_snr). At ``t - y + 4`` equal to 4 both branches of the clamp give 4. The submodules of inu_snr are the same text in both designs and are black boxes, which keeps the proof to the top module. The sat strategy proves it in well under a minute.
+- Row 27 (inu_tnr). ``rd_take`` feeds only the ``reads_inside_read_buffer`` assertion. As for row 8, the assertion is dropped on reading and the sat strategy proves equality, with the submodules as black boxes.
+
+We checked that the setups can fail. The row 18 file run on the mutant of row 17 (``step_flush``, same module) reports the ``step_flush`` partition as not equivalent. The row 2 file run on a copy where the reset value of ``in_line_q`` is 1 instead fails on ``cnt_next`` and ``abort_d``.
+
+Waiver
+------
+
+Row 16 (``s0_valid_q`` reset to 1 in inu_snr) is waived. After reset the mutant sends one extra step into the line buffer from the stage-0 registers. Those registers have no reset, but they load on every clock edge while reset is held. The control state they load from is in reset at that point, so the extra step is a read of word 0 with no emit flag. It updates the code and slot registers of the line buffer and shifts the window, and the first two rows of the next frame, which emit nothing, overwrite all of that. No output changes, provided the internal reset spans at least one clock edge. It always does, because it is released through the two-stage synchronizer, so no test within the reset contract of the interface specification can tell the mutant apart. eqy cannot prove this. Its partitions start both designs from free states, and the extra step has to be followed through the line buffer RAM and the window pipeline, which exceeds what the sby strategy finishes in reasonable time on this module.
+
+Run
+---
+
+``python3 scripts/mutants.py run --jobs 4`` (what ``make mutants`` runs, with four jobs) ran all 30 rows in 14 minutes on a shared machine and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. The four eqy proofs take between half a minute and two minutes each and are part of that time.
