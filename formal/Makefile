@@ -51,7 +51,7 @@ sims: $(SIM_RESULTS)
 
 # A task passes only when sby leaves its PASS marker. UNKNOWN, FAIL, ERROR
 # and TIMEOUT all count as failures.
-$(PROOF_RESULTS): $(BUILD)/%.result: *.sby *.sv
+$(PROOF_RESULTS): $(BUILD)/%.result: *.sby *.sv $(wildcard $(ROOT)/rtl/*/*.sv)
 	@stem=$*; sby_file=$${stem%_*}; task=$${stem##*_}; \
 	rm -rf $(BUILD)/$*; start=$$(date +%s); \
 	sby -d $(BUILD)/$* $$sby_file.sby $$task > $(BUILD)/$*.log 2>&1; rc=$$?; \
@@ -63,7 +63,7 @@ $(PROOF_RESULTS): $(BUILD)/%.result: *.sby *.sv
 	  echo "$$status after $${took} s, see $(BUILD)/$*.log" > $@; echo "$* $$status"; \
 	fi
 
-$(BUILD)/sim/%/sim: inu_fv_%.sv tb_fv_%.sv
+$(BUILD)/sim/%/sim: inu_fv_%.sv tb_fv_%.sv $(wildcard $(ROOT)/rtl/*/*.sv)
 	@mkdir -p $(BUILD)/sim/$*
 	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  $(addprefix -I,$(RTL_PATH)) $(foreach f,$(SIM_SRC_$*),$(firstword $(wildcard $(addsuffix /$(f),$(RTL_PATH))))) \

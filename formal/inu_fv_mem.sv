@@ -220,10 +220,10 @@ module inu_fv_mem
   // which least-slack arbitration allows without bound, and when an urgent
   // ring write wins. A read wait counts only while fewer than 16 reads are
   // outstanding and no ring write is urgent.
-  localparam int unsigned UrgentSlack = 3 * BurstBeats + 1;
   logic ring_urgent;
 
-  assign ring_urgent = wr_req_valid_i[0] && (32'(wr_req[0].slack) < UrgentSlack);
+  // The urgency rule is read from the master itself, so the wait bounds follow it.
+  assign ring_urgent = u_mem.ring_urgent;
 
   logic [1:0][WaitW-1:0] rd_wait_q;
   logic [1:0][WaitW-1:0] wr_wait_q;

@@ -100,8 +100,10 @@ module tb_fv_mem;
           rd_valid[s] <= ($urandom_range(99) < 40);
           rd_req[s] <= '{burst: BurstAddrW'($urandom), slack: SlackW'($urandom_range(127))};
         end
+        // The ring write asks for a burst about every 50 cycles, near the rate that the
+        // input allows, because a ring burst waiting for W data holds every read back.
         if (!wr_keep[s]) begin
-          wr_valid[s] <= ($urandom_range(99) < 40);
+          wr_valid[s] <= ($urandom_range(99) < ((s == 0) ? 2 : 40));
           wr_req[s] <= '{burst: BurstAddrW'($urandom), slack: SlackW'($urandom_range(127))};
         end
         wr_dat[s].data <= {AxiDataW'($urandom) << 1} | AxiDataW'(s);
@@ -138,7 +140,7 @@ module tb_fv_mem;
     rst_n = 1'b1;
     repeat (Cycles / 2) @(posedge clk);
     if (g_mode[0].grants < 500 || g_mode[1].grants < 500 || g_mode[0].r_lasts < 100) begin
-      $fatal(1, "too little traffic: %0d %0d grants", g_mode[0].grants, g_mode[1].grants);
+      $fatal(1, "too little traffic: %0d %0d grants, %0d read bursts", g_mode[0].grants, g_mode[1].grants, g_mode[0].r_lasts);
     end
     $display("tb_fv_mem: %0d and %0d grants checked", g_mode[0].grants, g_mode[1].grants);
     $finish;
