@@ -9,6 +9,8 @@ Targets
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (the model gives 2.40 to 2.44 after 12 frames against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
+- After synthesis and before placement, the worst setup slack at the slow corner is -48.2 ps, over 48 endpoints (``make synth``). Every one is the write mask of the histogram's register file, which packs two bins into one macro word: a single register bit drives 48 mask pins through one unbuffered inverter (3 ns slew). Two rounds of RTL fixes brought the worst slack from -588 ps to this figure. Placement buffers such nets, but ``make pnr`` has not been run to show it, so the 450 MHz target is listed as not yet met.
+
 Not yet done
 ------------
 

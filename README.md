@@ -51,7 +51,7 @@ The test command is `make lint elab test`, which `.ci/run` calls together with t
 | `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv` against their tests (`doc/mutants.rst`) |
 | `make model` | Rumur model checks of the ring and reference ordering, outside CI (`doc/model_check.rst`) |
 | `make synth` | ASAP7 synthesis of the default build with the storage and timing report, outside CI |
-| `make pnr` | the OpenROAD flow to a routed layout, outside CI |
+| `make pnr` | the OpenROAD flow to a routed layout, outside CI (not yet run, see known issues) |
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run (1280, 10, 8) and (4096, 14, 64).
 
@@ -65,8 +65,12 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Companding error | below 0.25 sigma at every level | worst 0.164 sigma | `make test` (`accuracy`) |
 | Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma | `make test` (`accuracy`) |
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | see known issues |
+| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 503.4 kbit (464,896 macro bits in 41 macros, 38,478 flip-flops) | `make synth` |
+| Clock, slow corner, after synthesis, before placement | 450 MHz, no negative slack | worst setup slack -48.2 ps, 48 endpoints on one unbuffered net | `make synth` |
+| Line and branch coverage of the RTL | 90% | 98.5% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
+| Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 
-Storage and timing figures come from `make synth` and are listed in `doc/known_issues.rst` where they miss.
+The synthesized design has 300,875 cells. The coverage figures are from one run of the whole suite with random initial state.
 
 ## Known issues
 
