@@ -67,7 +67,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | see known issues |
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 503.4 kbit (464,896 macro bits in 41 macros, 38,478 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement | 450 MHz, no negative slack | worst setup slack -48.2 ps, 48 endpoints on one unbuffered net | `make synth` |
-| Line and branch coverage of the RTL | 90% | 98.5% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 
 The synthesized design has 300,875 cells. The coverage figures are from one run of the whole suite with random initial state.
