@@ -15,7 +15,7 @@ Not yet done
 ------------
 
 - ``make pnr`` has not been run on this release, so there is no routed layout, no hold or fast-corner figure and no gate-level check from unknown state. The simulation models of the macros for that check are in ``syn/sim``.
-- CI runs for about 45 minutes on eight cores (``make test``, ``make coverage``, ``make formal`` and ``make mutants`` each take about ten), against an aim of half an hour.
+- CI ran for about 40 minutes on eight cores (``make test``, ``make coverage``, ``make formal`` and ``make mutants`` take about ten each), against an aim of half an hour.
 
 Weaknesses
 ----------
