@@ -128,7 +128,6 @@ module inu_mem
   logic ar_valid_q;
   logic ar_id_q;
   logic [BurstAddrW-1:0] ar_burst_q;
-  logic ar_last_second_q;
   logic ar_free;
   logic ar_room;
   logic ar_pick;
@@ -141,7 +140,8 @@ module inu_mem
   assign r_last_fire = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
   // The burst in the AR register already counts as outstanding.
   assign ar_room = (rd_out_q < OutW'(MaxReadOut));
-  assign ar_pick = pick_second(rd_req_valid_i, rd_req_i, ar_last_second_q);
+  // The ID of the last accepted burst names the last grant for the round-robin tie.
+  assign ar_pick = pick_second(rd_req_valid_i, rd_req_i, ar_id_q);
   assign ar_take = open_q && ar_free && ar_room && !ring_urgent && (rd_req_valid_i != '0);
 
   always_comb begin
@@ -156,13 +156,11 @@ module inu_mem
       ar_valid_q <= 1'b0;
       ar_id_q <= 1'b0;
       ar_burst_q <= '0;
-      ar_last_second_q <= 1'b0;
     end else begin
       if (ar_take) begin
         ar_valid_q <= 1'b1;
         ar_id_q <= ar_pick;
         ar_burst_q <= rd_req_i[ar_pick].burst;
-        ar_last_second_q <= ar_pick;
       end else if (ar_fire) begin
         ar_valid_q <= 1'b0;
       end
@@ -222,7 +220,6 @@ module inu_mem
   logic aw_valid_q;
   logic aw_id_q;
   logic [BurstAddrW-1:0] aw_burst_q;
-  logic aw_last_second_q;
   logic aw_pick;
   logic aw_take;
   logic aw_fire;
@@ -231,9 +228,7 @@ module inu_mem
   logic [$clog2(OrderDepth+1)-1:0] order_level;
 
   assign aw_fire = aw_valid_q && m_axi_awready_i;
-  assign aw_pick = ring_urgent ? STREAM_RING : pick_second(
-      wr_req_valid_i, wr_req_i, aw_last_second_q
-  );
+  assign aw_pick = ring_urgent ? STREAM_RING : pick_second(wr_req_valid_i, wr_req_i, aw_id_q);
   // The order queue must have room for the burst in the AW register and the new one.
   assign aw_take = open_q && (!aw_valid_q || m_axi_awready_i) &&
       (32'(order_level) + 32'(aw_valid_q) < OrderDepth) &&
@@ -251,13 +246,11 @@ module inu_mem
       aw_valid_q <= 1'b0;
       aw_id_q <= 1'b0;
       aw_burst_q <= '0;
-      aw_last_second_q <= 1'b0;
     end else begin
       if (aw_take) begin
         aw_valid_q <= 1'b1;
         aw_id_q <= aw_pick;
         aw_burst_q <= wr_req_i[aw_pick].burst;
-        aw_last_second_q <= aw_pick;
       end else if (aw_fire) begin
         aw_valid_q <= 1'b0;
       end
