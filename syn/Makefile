@@ -1,14 +1,17 @@
-# ASAP7 synthesis and layout of the default build through the OpenROAD flow
+# ASAP7 synthesis of the default build and unit-by-unit layout through the OpenROAD flow
 
 ROOT := $(abspath ..)
 WORK := $(ROOT)/build/syn
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(WORK)
+UNIT ?= inu_top
+UNITS := inu_rx inu_stg inu_mem inu_mrg inu_tnr inu_snr inu_stat inu_csr
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  WORK_HOME=$(WORK) UNIT=$(1)
 
 # Yosys's abc stalls under a long TMPDIR
 export TMPDIR = /tmp
 
-RESULTS := $(WORK)/results/asap7/inuvik/base
-REPORTS := $(WORK)/reports/asap7/inuvik/base
+RESULTS := $(WORK)/results/asap7/inuvik/inu_top
+REPORTS := $(WORK)/reports/asap7/inuvik/inu_top
 
 .PHONY: synth pnr check-flow
 
@@ -17,13 +20,15 @@ check-flow:
 
 synth: check-flow
 	mkdir -p $(WORK)
-	$(ORFS) synth
-	LIBS="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES *[:=] *//p')" \
+	$(call ORFS,inu_top) synth
+	LIBS="$$($(call ORFS,inu_top) print-LIB_FILES | sed -n 's/^LIB_FILES *[:=] *//p')" \
 	  NETLIST=$(RESULTS)/1_2_yosys.v SDC=$(ROOT)/syn/constraint.sdc \
 	  sta -no_init -exit $(ROOT)/syn/sta.tcl | tee $(WORK)/sta.log
 	python3 $(ROOT)/syn/report.py $(REPORTS)/synth_stat.txt $(WORK)/sta.log
 
+# One unit as its own top to a routed layout
 pnr: check-flow
+	@case " $(UNITS) " in *" $(UNIT) "*) ;; *) echo "UNIT must be one of: $(UNITS)"; exit 1;; esac
 	mkdir -p $(WORK)
-	$(ORFS) NUM_CORES=$$(nproc) route
-	$(ORFS) finish
+	$(call ORFS,$(UNIT)) NUM_CORES=$$(nproc) route
+	$(call ORFS,$(UNIT)) NUM_CORES=$$(nproc) finish

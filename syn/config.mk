@@ -1,5 +1,8 @@
-export DESIGN_NAME = inu_top
+# UNIT selects the top: inu_top for make synth, one unit for make pnr
+UNIT ?= inu_top
+export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = inuvik
+export FLOW_VARIANT = $(UNIT)
 export PLATFORM = asap7
 
 export REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
