@@ -127,6 +127,8 @@ class Builder:
                 unit = 1 << (16 - self.in_bits)
                 a, b = self.case.get("comp_model", [unit * 0.5 * s["RATIO"] / 256, unit * unit * 4.0])
                 s.update(px.comp_settings(a, b, self.case.get("comp_q", 0.5)))
+            if self.case.get("nr_rule"):
+                s.update(px.nr_settings(s))
         return frames
 
     def raw_frames(self, fr, index):

@@ -131,6 +131,24 @@ def scale_select(code, knee, slope, lo, hi):
     return (lo * (256 - t) + hi * t + 128) >> 8
 
 
+def nr_settings(cfg):
+    """Knee and second scales as firmware sets them from the merge and noise registers."""
+    comp = (cfg["COMP_G"], cfg["COMP_O"], cfg["COMP_C0"], cfg["COMP_GINV"])
+    knee = cfg["KNEE"]
+    top = knee + (1 << max(cfg["KNEE_LOG2"], 8))
+    c_knee = int(compress(knee, comp))
+    span = int(compress(top, comp)) - c_knee
+    slope = 255 if span <= 0 else min(-(-4096 // span), 255)
+    ratio = cfg["RATIO"] / 256.0
+    var_l = cfg["A_L"] / 256.0 * top + cfg["B_L"]
+    var_s = cfg["RATIO_SQ"] / 256.0 * (cfg["A_S"] / 256.0 * top / ratio + cfg["B_S"])
+    gain = np.sqrt(var_l / var_s)
+    out = {"NR_CKNEE": c_knee, "NR_CSLOPE": slope}
+    for unit in ("TNR", "SNR"):
+        out[unit + "_SCALE_HI"] = min(int(round(cfg.get(unit + "_SCALE_LO", 256) * gain)), 4095)
+    return out
+
+
 # TEMPORAL FILTER
 def tnr_pixels(x_in, ref_codes, ref_comp, cfg):
     """Filtered frame from input x_in and the stored codes already placed at (x, y)."""

@@ -9,7 +9,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_case  # noqa: E402
 import inu_float as fl  # noqa: E402
+import inu_pixel as px  # noqa: E402
 import inu_regs as regs  # noqa: E402
+import scenes  # noqa: E402
 
 THEORY_NOISE = 2.65
 
@@ -67,6 +69,71 @@ def noise(case, frames, model, m):
     print("temporal noise: std ratio frame %d / frame %d = %.3f (target >= %.2f, theory %.2f, %d levels)"
           % (first, last, ratio, m.get("target", 2.4), THEORY_NOISE, len(levels)))
     return ratio >= m.get("target", 2.4)
+
+
+def column_var(img, x0, x1):
+    """Noise variance of columns x0 to x1 - 1, taken down each column within one Bayer phase."""
+    out = []
+    for par_y in (0, 1):
+        v = img[par_y::2, x0:x1].astype(np.float64)
+        out.append(v.var(axis=0, ddof=1))
+    return float(np.mean(out))
+
+
+def recursive_theory(alpha, n):
+    """Std ratio of a static pixel after n recursive blends at alpha, against the unfiltered frame."""
+    keep = (1.0 - alpha) ** (2 * n)
+    return float(np.sqrt(1.0 / (keep + alpha * alpha * (1.0 - keep) / (1.0 - (1.0 - alpha) ** 2))))
+
+
+def noise_regions(case, frames, model, m):
+    first, last = m.get("first", 0), m.get("last", 12)
+    target = m.get("target", 2.4)
+    floor = gen_case.Builder(case).frame_settings()[last]["settings"]["BLEND_LUT"][0] / 256.0
+    theory = recursive_theory(floor, last - first)
+    ok = True
+    for region in m["regions"]:
+        x0, x1 = region["x"]
+        got = []
+        for source in (frames, model_frames(model)):
+            got.append(np.sqrt(column_var(source[first][0], x0, x1) / column_var(source[last][0], x0, x1)))
+        passed = min(got) >= target
+        ok = ok and passed
+        print("temporal noise %s (columns %d to %d): std ratio frame %d / frame %d = %.3f, model %.3f "
+              "(target >= %.2f, theory %.2f)" % (region["name"], x0, x1 - 1, first, last, got[0], got[1],
+                                                target, theory))
+    return ok
+
+
+def motion_alpha(case, frames, model, m, builder, settings):
+    """Blend factor of every filtered pixel, taken from the output and the model's merged input."""
+    first, last = m.get("first", 1), m.get("last", len(frames) - 1)
+    ok = True
+    for label, source in (("output", frames), ("model", model_frames(model))):
+        moving, still_num, still_den = [], 0.0, 0.0
+        for f in range(first, last + 1):
+            fr = settings[f]
+            cfg = regs.derived(dict(builder.fields.reset(), **builder.fields.expand(fr["settings"])))
+            height, width = fr["settings"]["HEIGHT"], fr["settings"]["WIDTH"]
+            spec = dict(case["scene"], ratio=cfg["RATIO"] / 256.0)
+            change = (scenes.radiance(spec, width, height, f, builder.seed)
+                      != scenes.radiance(spec, width, height, f - 1, builder.seed))
+            # the reference is the previous output, stored as its code
+            ref = px.expand(px.compress(source[f - 1][0], cfg["comp"]), cfg["comp"]).astype(np.float64)
+            x = model.outputs[f].merged.astype(np.float64) - ref
+            y = source[f][0].astype(np.float64) - ref
+            usable = x != 0
+            moving.append(y[change & usable] / x[change & usable])
+            still_num += float(np.sum(y[~change] * x[~change]))
+            still_den += float(np.sum(x[~change] ** 2))
+        moving = np.concatenate(moving)
+        still = still_num / still_den
+        passed = moving.mean() >= m["motion_min"] and still <= m["static_max"]
+        ok = ok and passed
+        print("blend factor from the %s: moving pixels mean %.3f, lowest %.3f over %d pixels (target >= %.2f), "
+              "static pixels %.3f (target <= %.2f)" % (label, moving.mean(), moving.min(), moving.size,
+                                                       m["motion_min"], still, m["static_max"]))
+    return ok
 
 
 def accuracy(case, frames, model, m, builder, settings):
@@ -136,6 +203,10 @@ def main():
         return 1
     if m["kind"] == "noise":
         ok = noise(case, frames, model, m)
+    elif m["kind"] == "noise_regions":
+        ok = noise_regions(case, frames, model, m)
+    elif m["kind"] == "motion_alpha":
+        ok = motion_alpha(case, frames, model, m, builder, settings)
     elif m["kind"] == "accuracy":
         ok = accuracy(case, frames, model, m, builder, settings)
     elif m["kind"] == "bandwidth":

@@ -37,10 +37,13 @@ def radiance(spec, width, height, frame, seed, shift=0.0):
         rad = np.asarray(levels, np.float64)[index.astype(int)]
         rad = np.broadcast_to(rad, (height, width))
     elif kind == "flat":
-        levels = spec.get("levels", [lo])
+        # a level given as [lo, hi] ramps linearly across its block
+        levels = [v if isinstance(v, list) else [v, v] for v in spec.get("levels", [lo])]
         block = int(spec.get("block", width))
-        index = (x // block) % len(levels)
-        rad = np.broadcast_to(np.asarray(levels, np.float64)[index.astype(int)], (height, width))
+        index = ((x // block) % len(levels)).astype(int)
+        ends = np.asarray(levels, np.float64)
+        t = (x % block) / max(block - 1, 1)
+        rad = np.broadcast_to(ends[index, 0] + (ends[index, 1] - ends[index, 0]) * t, (height, width))
     elif kind == "random":
         rng = _rng(seed, frame, 7)
         rad = rng.uniform(lo, hi, (height, width))

@@ -93,6 +93,15 @@ def test_clamp_rules():
     assert px.scale_select(4095, 0, 255, 256, 512) == 512
 
 
+def test_nr_settings():
+    cfg = dict(px.comp_settings(8.0, 1024.0, 0.35), KNEE=49152, KNEE_LOG2=12, A_L=2048, B_L=1024,
+               A_S=2048, B_S=1024, RATIO=4096, RATIO_SQ=65536, TNR_SCALE_LO=179, SNR_SCALE_LO=256)
+    assert (cfg["COMP_G"], cfg["COMP_O"], cfg["COMP_C0"]) == (1045, 522, 22)
+    # C(49152) = isqrt(200640 + 522) - 22, C(53248) = isqrt(217360 + 522) - 22
+    # sigma ratio at 53248: sqrt(427008 / 7077888) = 0.2456
+    assert px.nr_settings(cfg) == {"NR_CKNEE": 426, "NR_CSLOPE": 228, "TNR_SCALE_HI": 44, "SNR_SCALE_HI": 63}
+
+
 def test_merge():
     cfg = cfg_with(RATIO=1024, RATIO_SQ=4096)
     one = lambda v: np.array([[v]], np.int64)  # noqa: E731
