@@ -23,7 +23,7 @@ Features and cases
      - ``ratio_1``, ``ratio_16``, ``clip_both``, ``ghost_rect``, ``accuracy``
      - ``both_clipped``, ``ghost_weight_max``
    * - Temporal filter: blend, offsets, bypass rules, compander change
-     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``
+     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``
      - ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``, ``tnr_offset_outside``
    * - Spatial filter and its flush
      - ``snr_edges``, ``snr_noise``, ``cut_frame``, ``cut_3840``
@@ -47,7 +47,7 @@ Features and cases
      - ``reset_mid_frame`` (plain path, stagger 8), ``reset_mid_tnr`` (temporal and spatial filters on)
      - ``reset_mid_frame``, ``reset_reads_outstanding``
    * - Bandwidth, noise and accuracy targets
-     - ``bw_4k60``, ``bw_3840_dense``, ``noise_tnr``, ``accuracy``
+     - ``bw_4k60``, ``bw_3840_dense``, ``noise_tnr``, ``noise_highlight``, ``noise_knee``, ``accuracy``
      -
 
 Cover points

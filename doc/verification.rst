@@ -53,10 +53,17 @@ Expectation file
 
 ``F mode err`` opens an expected output frame. ``mode`` is ``exact`` (every beat compared), ``struct`` (beat count, line ends and flags compared, data not), ``any`` (any beats until the next start of frame, and the frame may be missing) or ``maybe`` (compared like ``exact``, but the next reset may cut it or drop it). ``err`` is ``0``, ``1`` or ``x``. ``D data user last`` is one output beat (data hex, 10 digits). ``Z`` marks a reset point, at which the scoreboard drops what is left of the frame in progress. A frame before the marker that the reset cuts or that never started fails the case unless its mode is ``any`` or ``maybe``. With ``err x`` the error bit of the ``D`` lines is written as 0 and ignored. An ``F any`` frame has no ``D`` lines.
 
-A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the seed, the scene, register settings, timing (``blank``, ``dense`` or ``line`` with 3,333-cycle line slots, jitter), memory settings, output readiness, and per frame the geometry, stagger, register changes, injected faults and stalls. A ``measure`` field names the target that ``measure.py`` computes from ``out.txt``. Statistics are checked with ``P``, ``R`` and ``W`` lines only: after the frame count in ``FRAME_STATUS`` and ``STAT_READY`` are seen, the check sets ``STAT_LOCK``, reads the bins and zones, unlocks and clears ``STAT_READY``.
+A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the seed, the scene, register settings, timing (``blank``, ``dense`` or ``line`` with 3,333-cycle line slots, jitter), memory settings, output readiness, and per frame the geometry, stagger, register changes, injected faults and stalls. A ``measure`` field names the target that ``measure.py`` computes from ``out.txt``. With ``nr_rule`` set, the generator writes ``NR_CKNEE``, ``NR_CSLOPE`` and both high scales by the firmware rule of the datapath note. Statistics are checked with ``P``, ``R`` and ``W`` lines only: after the frame count in ``FRAME_STATUS`` and ``STAT_READY`` are seen, the check sets ``STAT_LOCK``, reads the bins and zones, unlocks and clears ``STAT_READY``.
 
 A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
 The testbench writes every output beat to ``out.txt`` as ``cycle data user last`` for the target measurements.
+
+Target measurements
+-------------------
+
+Temporal noise is measured on static scenes, between the first output frame, which the filter bypasses, and a later frame. ``noise`` takes the variance of flat blocks, each Bayer phase apart. ``noise_regions`` takes the variance down each column within one Bayer phase, so that a region can hold a horizontal ramp, and pools it over the region's columns. The figure is the ratio of standard deviations, and ``noise_regions`` requires it of the output and of the model alike. After n filtered frames at a blend floor α, a static pixel keeps a variance fraction of (1 - α)^2n + α² (1 - (1 - α)^2n) / (1 - (1 - α)²) of its input's, which gives a ratio of 2.64 for α = 1/4 and n = 12 (2.65 for many frames).
+
+``motion_alpha`` recovers the blend factor of every filtered pixel as (y - r) / (x - r), with y the output pixel, r the previous output frame compressed and expanded again (the stored reference, with no offset) and x the merged input from the model. Pixels whose noise-free scene changed since the previous frame are moving, and their mean factor must reach a set value. On the other pixels the factor is fitted by least squares and must stay below a set value near the floor. The output and the model are measured alike.
 
 Top-level runs start from a random state. The testbench is built with ``--x-initial unique --x-assign unique`` and run with ``+verilator+rand+reset+2``, seeded from the case seed. Assertions are switched off until two clock edges have passed in the first reset, because a reset synchronizer that starts low gives its flops no reset edge.
