@@ -85,6 +85,16 @@ The temporal and spatial filters choose a difference scale per pixel from the co
    t        = clamp(((c - NR_CKNEE) · NR_CSLOPE) >> 4, 0, 256)
    sc(lo,hi) = (lo · (256 - t) + hi · t + 128) >> 8
 
+Firmware lays the ramp over the merge's blend and lowers the high scale by the ratio of the two exposures' noise. With KW as in the merge, x_h = ``KNEE`` + 2^KW (the merged value at which the long weight reaches 0) and C the frame's compression::
+
+   NR_CKNEE   = C(KNEE)
+   NR_CSLOPE  = min(ceil(4096 / (C(x_h) - C(KNEE))), 255)
+   σL²        = A_L · x_h / 256 + B_L
+   σS²        = RATIO_SQ / 256 · (A_S · x_h / RATIO + B_S)
+   SCALE_HI   = round(SCALE_LO · σL / σS)     (for TNR and SNR alike)
+
+σS² is the noise of the scaled short exposure at x_h, the same sum as in the ghost metric, and ``*_SCALE_LO`` is chosen for the long exposure's noise. Because t follows the code of a single noisy pixel, short-exposure pixels within a few of their sigmas of the ramp still take the low scale.
+
 Temporal filter
 ---------------
 
