@@ -80,7 +80,7 @@ isqrt is the floor of the square root. For a merged-domain noise model σ² = a�
 Scale selection
 ---------------
 
-The temporal and spatial filters choose a difference scale per pixel from the code c of the pixel being filtered. Below ``NR_CKNEE`` the merged value comes from the long exposure and above it increasingly from the scaled short exposure, whose noise is larger::
+The temporal and spatial filters choose a difference scale per pixel from a code c. The spatial filter takes the code of the centre pixel. The temporal filter takes the larger of the input's code and the stored reference code, because the input code alone is too noisy near the knee (see below). Below ``NR_CKNEE`` the merged value comes from the long exposure and above it increasingly from the scaled short exposure, whose noise is larger::
 
    t        = clamp(((c - NR_CKNEE) · NR_CSLOPE) >> 4, 0, 256)
    sc(lo,hi) = (lo · (256 - t) + hi · t + 128) >> 8
@@ -93,7 +93,7 @@ Firmware lays the ramp over the merge's blend and lowers the high scale by the r
    σS²        = RATIO_SQ / 256 · (A_S · x_h / RATIO + B_S)
    SCALE_HI   = round(SCALE_LO · σL / σS)     (for TNR and SNR alike)
 
-σS² is the noise of the scaled short exposure at x_h, the same sum as in the ghost metric, and ``*_SCALE_LO`` is chosen for the long exposure's noise. Because t follows the code of a single noisy pixel, short-exposure pixels within a few of their sigmas of the ramp still take the low scale.
+σS² is the noise of the scaled short exposure at x_h, the same sum as in the ghost metric, and ``*_SCALE_LO`` is chosen for the long exposure's noise. At ratio 16 the code noise of the scaled short exposure (about 11 codes at q = 0.35) is wider than the ramp (about 18 codes), so a t that followed the input code alone would give noisy pixels near the knee the low scale and filter them as motion. The temporal filter therefore takes t from the larger of the input and reference codes. The spatial filter has no reference and keeps the centre code.
 
 Temporal filter
 ---------------
@@ -113,7 +113,7 @@ Filtered pixels. Output pixel (x, y) reads the stored code ``cr`` at ``(cl(x + D
    r   = E_R(cr)
    cx  = C_R(x_in)
    d   = |cx - cr|
-   s   = sc(TNR_SCALE_LO, TNR_SCALE_HI) with t from cx
+   s   = sc(TNR_SCALE_LO, TNR_SCALE_HI) with t from max(cx, cr)
    i   = min((d · s) >> 8, 15)
    α   = BLEND_LUT[i]
    y   = clamp(r + ((α · (x_in - r) + 128) >> 8), 0, 2^20 - 1)

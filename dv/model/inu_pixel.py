@@ -155,7 +155,8 @@ def tnr_pixels(x_in, ref_codes, ref_comp, cfg):
     r = expand(ref_codes, ref_comp)
     cx = compress(x_in, ref_comp)
     d = np.abs(cx - ref_codes)
-    s = scale_select(cx, cfg["NR_CKNEE"], cfg["NR_CSLOPE"], cfg["TNR_SCALE_LO"], cfg["TNR_SCALE_HI"])
+    s = scale_select(np.maximum(cx, ref_codes), cfg["NR_CKNEE"], cfg["NR_CSLOPE"],
+                     cfg["TNR_SCALE_LO"], cfg["TNR_SCALE_HI"])
     i = np.minimum((d * s) >> 8, 15)
     alpha = i64(cfg["BLEND_LUT"])[i]
     return np.clip(r + ((alpha * (x_in - r) + 128) >> 8), 0, PIX_MAX)
