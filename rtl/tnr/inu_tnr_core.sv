@@ -155,6 +155,8 @@ module inu_tnr_core
 
   for (genvar p = 0; p < 2; p++) begin : g_blend
     logic [CodeW:0] dsub;
+    logic signed [CodeW:0] tsub_x;
+    logic signed [CodeW:0] tsub_r;
     logic [CodeW-1:0] d_q[1:5];
     logic signed [CodeW:0] tsub1_q;
     logic signed [PixW:0] diff_q[1:8];
@@ -175,6 +177,8 @@ module inu_tnr_core
     logic signed [PixW+1:0] y_sum;
 
     assign dsub = {1'b0, cx[p]} - {1'b0, lane_b.ref_code[p]};
+    assign tsub_x = signed'({1'b0, cx[p]}) - signed'({1'b0, cknee_i});
+    assign tsub_r = signed'({1'b0, lane_b.ref_code[p]}) - signed'({1'b0, cknee_i});
     assign tp_shift = tp2_q >>> 4;
     assign s_sum = 22'(m1_4_q) + 22'(m2_4_q) + 22'd128;
     assign prod = signed'({1'b0, a8_q}) * diff_q[8];
@@ -183,8 +187,11 @@ module inu_tnr_core
     always_ff @(posedge clk_i) begin
       if (en) begin
         // 1: code difference, knee distance, linear difference
+        // The knee distance is taken from the larger of the input and reference
+        // codes. Both distances are formed beside the code difference, whose
+        // borrow picks one, so the stage keeps a single subtract in depth.
         d_q[1] <= dsub[CodeW] ? CodeW'(-dsub) : dsub[CodeW-1:0];
-        tsub1_q <= signed'({1'b0, cx[p]}) - signed'({1'b0, cknee_i});
+        tsub1_q <= dsub[CodeW] ? tsub_r : tsub_x;
         diff_q[1] <= signed'({1'b0, lane_b.pix[p]}) - signed'({1'b0, r_b[p]});
         r_q[1] <= r_b[p];
         for (int i = 2; i <= 5; i++) begin
