@@ -44,7 +44,7 @@ def blend(x, cr, rcs, f):
     r = expand(cr, rcs)
     cx = compress(x, rcs)
     d = abs(cx - cr)
-    i = min((d * scale(cx, f)) >> 8, 15)
+    i = min((d * scale(max(cx, cr), f)) >> 8, 15)
     a = f["lut"][i]
     return min(max(r + ((a * (x - r) + 128) >> 8), 0), MASK20)
 
@@ -171,6 +171,13 @@ def scenario(name):
         assert nb == pref_of(1376) - 1
         rerr.append(2 * nb + nb - 1)
         return fr, rerr, werr
+    if name == "knee":
+        # Codes spread across a 16-code knee ramp by noise of about ten codes,
+        # so the input and the reference code often fall on opposite sides
+        knee = dict(level=100000, noise=3000.0, cknee=700, cslope=255, slo=256, shi=64)
+        fr = [frame(64, 8, **knee), frame(64, 8, **knee), frame(64, 8, **knee),
+              frame(64, 8, kind="moving", **knee), frame(64, 8, dx=2, dy=2, **knee)]
+        return fr, rerr, werr
     raise SystemExit("unknown scenario " + name)
 
 
@@ -210,6 +217,7 @@ SUITE = [
     ("wide", dict(outp=100, inp=100, nostall=1)),
     ("cut", dict()),
     ("cut", dict(outp=30)),
+    ("knee", dict(outp=60, inp=80)),
 ]
 
 
