@@ -3,7 +3,12 @@ foreach lib $::env(LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design inu_top
+# TOP names a unit synthesized alone
+if {[info exists ::env(TOP)] && $::env(TOP) ne ""} {
+  link_design $::env(TOP)
+} else {
+  link_design inu_top
+}
 read_sdc $::env(SDC)
 
 # The synchronized reset is not buffered before placement, so recovery and removal checks

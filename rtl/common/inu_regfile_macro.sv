@@ -103,6 +103,7 @@ module inu_regfile_macro #(
   localparam plan_t Plan = best_plan();
   localparam int unsigned Fold = Plan.fold;
   localparam int unsigned FoldW = (Fold > 1) ? $clog2(Fold) : 1;
+  localparam int unsigned LaneShift = (Fold > 1) ? FoldW : 0;
   localparam int unsigned PackDepth = cdiv(DEPTH, Fold);
   localparam int unsigned PackAddrW = (PackDepth > 1) ? $clog2(PackDepth) : 1;
   localparam int unsigned PackW = Fold * WIDTH;
@@ -111,26 +112,32 @@ module inu_regfile_macro #(
   localparam int unsigned Groups = (Plan.cols_b != 0) ? 2 : 1;
 
   // FOLDING
-  logic [PackAddrW-1:0] pack_waddr;
   logic [PackAddrW-1:0] pack_raddr;
+  logic [PackAddrW-1:0] pack_waddr;  // write reaching the macros
   logic [PackW-1:0] pack_wdata;
-  // The flop group writes whole words, so its share of the mask stays unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PackW-1:0] pack_wmask;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [PackW-1:0] pack_rdata;
 
+  assign pack_raddr = PackAddrW'(raddr_i >> LaneShift);
+
   if (Fold > 1) begin : g_fold
-    logic [FoldW-1:0] wlane;
+    // A lane of a packed word is written through the bit mask. Decoded in the write cycle, one
+    // address bit would drive every mask pin through an unbuffered net, so the write is
+    // registered here and each macro row gets lane registers of its own. A read of the word that
+    // the register is writing takes the register's data, so a write is still seen by every read
+    // from the next cycle on.
+    logic we_q;
+    logic [AddrW-1:0] waddr_q;
+    logic [WIDTH-1:0] wdata_q;
     logic [FoldW-1:0] rlane_q;
+    logic forward_q;
+    logic [WIDTH-1:0] forward_data_q;
 
-    assign pack_waddr = PackAddrW'(waddr_i >> FoldW);
-    assign pack_raddr = PackAddrW'(raddr_i >> FoldW);
-    assign wlane = FoldW'(waddr_i);
-    assign pack_wdata = {Fold{wdata_i}};
-
-    for (genvar l = 0; l < Fold; l++) begin : g_lane
-      assign pack_wmask[l*WIDTH+:WIDTH] = {WIDTH{wlane == FoldW'(l)}};
+    always_ff @(posedge clk_i) begin
+      we_q <= we_i;
+      waddr_q <= waddr_i;
+      wdata_q <= wdata_i;
+      forward_q <= re_i && we_q && (raddr_i == waddr_q);
+      forward_data_q <= wdata_q;
     end
 
     always_ff @(posedge clk_i) begin
@@ -139,12 +146,12 @@ module inu_regfile_macro #(
       end
     end
 
-    assign rdata_o = pack_rdata[rlane_q*WIDTH+:WIDTH];
+    assign pack_waddr = PackAddrW'(waddr_q >> LaneShift);
+    assign pack_wdata = {Fold{wdata_q}};
+    assign rdata_o = forward_q ? forward_data_q : pack_rdata[rlane_q*WIDTH+:WIDTH];
   end else begin : g_no_fold
     assign pack_waddr = PackAddrW'(waddr_i);
-    assign pack_raddr = PackAddrW'(raddr_i);
     assign pack_wdata = wdata_i;
-    assign pack_wmask = '1;
     assign rdata_o = pack_rdata;
   end
 
@@ -155,7 +162,8 @@ module inu_regfile_macro #(
     localparam int unsigned GroupW = (g == 0) ? ((BitsA < PackW) ? BitsA : PackW) : PackW - BitsA;
 
     if (Shape == FlopShape) begin : g_flops
-      // Leftover bits of a narrow group cost fewer flops than a mostly empty macro.
+      // Leftover bits of a narrow group cost fewer flops than a mostly empty macro. Plans with
+      // such a group are never folded, so it writes whole words at the request's address.
       logic [GroupW-1:0] mem_q[PackDepth];
       logic [GroupW-1:0] rdata_q;
 
@@ -184,23 +192,21 @@ module inu_regfile_macro #(
       // ADDRESS SPLIT
       logic [MacroAddrW-1:0] wword;
       logic [MacroAddrW-1:0] rword;
-      logic [RowW-1:0] wrow;
+      logic [RowW-1:0] in_wrow;  // row of the write request
       logic [RowW-1:0] rrow;
       logic [RowW-1:0] rrow_q;
       logic [PadW-1:0] wdata_pad;
-      logic [PadW-1:0] wmask_pad;
       logic [Rows-1:0][PadW-1:0] row_rdata;
 
       assign wword = MacroAddrW'(pack_waddr);
       assign rword = MacroAddrW'(pack_raddr);
       assign wdata_pad = PadW'(pack_wdata[Lsb+:GroupW]);
-      assign wmask_pad = PadW'(pack_wmask[Lsb+:GroupW]);
 
       if (Rows > 1) begin : g_rows
-        assign wrow = RowW'(pack_waddr >> MacroAddrW);
+        assign in_wrow = RowW'(waddr_i >> (LaneShift + MacroAddrW));
         assign rrow = RowW'(pack_raddr >> MacroAddrW);
       end else begin : g_one_row
-        assign wrow = '0;
+        assign in_wrow = '0;
         assign rrow = '0;
       end
 
@@ -214,14 +220,38 @@ module inu_regfile_macro #(
       for (genvar r = 0; r < Rows; r++) begin : g_row
         logic wen;
         logic ren;
-        assign wen = we_i && (wrow == RowW'(r));
+        logic [PadW-1:0] wmask;
+
+        if (Fold > 1) begin : g_lanes
+          // A folded word fills one column, so the lanes sit from bit 0 on.
+          logic [Fold-1:0] lane_q;
+
+          always_ff @(posedge clk_i) begin
+            for (int l = 0; l < Fold; l++) begin
+              lane_q[l] <= we_i && (in_wrow == RowW'(r)) && (FoldW'(waddr_i) == FoldW'(l));
+            end
+          end
+
+          always_comb begin
+            wmask = '0;
+            for (int l = 0; l < Fold; l++) begin
+              wmask[l*WIDTH+:WIDTH] = {WIDTH{lane_q[l]}};
+            end
+          end
+
+          assign wen = |lane_q;
+        end else begin : g_words
+          assign wen   = we_i && (in_wrow == RowW'(r));
+          assign wmask = PadW'({GroupW{1'b1}});
+        end
+
         assign ren = re_i && (rrow == RowW'(r));
         for (genvar c = 0; c < Cols; c++) begin : g_col
           logic [MacroBits-1:0] wd;
           logic [MacroBits-1:0] wm;
           logic [MacroBits-1:0] rd;
           assign wd = wdata_pad[c*MacroBits+:MacroBits];
-          assign wm = wmask_pad[c*MacroBits+:MacroBits];
+          assign wm = wmask[c*MacroBits+:MacroBits];
           assign row_rdata[r][c*MacroBits+:MacroBits] = rd;
           case (Shape)
             0: begin : g_32x46

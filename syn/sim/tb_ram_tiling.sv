@@ -79,6 +79,7 @@ module tb_ram_tiling;
   if (1) `TILE_RF(g_rdfifo, 128, 128)
   if (1) `TILE_RF(g_wrbuf, 64, 128)
   if (1) `TILE_RF(g_hist, 256, 24)
+  if (1) `TILE_RF(g_fold_rows, 512, 24)
   if (1) `TILE_RF(g_zone, 144, 67)
 
   initial begin
