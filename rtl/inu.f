@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/common/inu_pkg.sv
+rtl/common/inu_tile_pkg.sv
 rtl/common/inu_comp.sv
 rtl/common/inu_expand.sv
 rtl/common/inu_fifo.sv

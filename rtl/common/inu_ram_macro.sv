@@ -1,5 +1,7 @@
 // ASAP7 one-port macro tiling behind inu_ram_1p.
-module inu_ram_macro #(
+module inu_ram_macro
+  import inu_tile_pkg::*;
+#(
     parameter  int unsigned DEPTH = 2048,
     parameter  int unsigned WIDTH = 39,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -12,109 +14,9 @@ module inu_ram_macro #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  // SHAPE TABLE (words, bits) of the one-port macros
-  localparam int unsigned ShapeN = 15;
-  localparam int unsigned ShapeWords[ShapeN] = '{
-      64,
-      64,
-      64,
-      64,
-      128,
-      256,
-      256,
-      256,
-      2048,
-      32,
-      64,
-      64,
-      256,
-      256,
-      512
-  };
-  localparam int unsigned ShapeBits[ShapeN] = '{
-      21,
-      25,
-      28,
-      256,
-      64,
-      32,
-      34,
-      256,
-      39,
-      46,
-      20,
-      22,
-      64,
-      128,
-      8
-  };
-
-  // A tiling is a main group of columns of one shape and an optional second group of another
-  // shape for the bits left over, each group tiled over the depth by rows of its own shape.
-  typedef struct packed {
-    int unsigned shape_a;
-    int unsigned cols_a;
-    int unsigned shape_b;
-    int unsigned cols_b;
-    int unsigned count;
-    longint unsigned bits;
-  } plan_t;
-
-  function automatic int unsigned cdiv(input int unsigned a, input int unsigned b);
-    return (a + b - 1) / b;
-  endfunction
-
-  function automatic plan_t make_plan(input int unsigned sa, input int unsigned ca,
-                                      input int unsigned sb);
-    plan_t plan;
-    int unsigned rest;
-    int unsigned cb;
-    plan.shape_a = sa;
-    plan.cols_a = ca;
-    plan.count = cdiv(DEPTH, ShapeWords[sa]) * ca;
-    plan.bits = longint'(plan.count) * ShapeWords[sa] * ShapeBits[sa];
-    rest = (ca * ShapeBits[sa] >= WIDTH) ? 0 : WIDTH - ca * ShapeBits[sa];
-    cb = cdiv(rest, ShapeBits[sb]);
-    plan.shape_b = sb;
-    plan.cols_b = cb;
-    plan.count += cdiv(DEPTH, ShapeWords[sb]) * cb;
-    plan.bits += longint'(cdiv(DEPTH, ShapeWords[sb]) * cb) * ShapeWords[sb] * ShapeBits[sb];
-    return plan;
-  endfunction
-
-  // Fewest macros among the tilings within 12.5% of the least physical bits, because many tiny
-  // macros cost more area and placement effort than a little waste.
-  function automatic plan_t best_plan();
-    longint unsigned least = 64'hFFFF_FFFF_FFFF;
-    plan_t best = '0;
-    best.count = '1;
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int unsigned sa = 0; sa < ShapeN; sa++) begin
-        for (int unsigned full = 0; full < 2; full++) begin
-          int unsigned ca = (full != 0) ? cdiv(WIDTH, ShapeBits[sa]) : WIDTH / ShapeBits[sa];
-          for (int unsigned sb = 0; sb < ShapeN; sb++) begin
-            plan_t plan;
-            if (ca != 0) begin
-              plan = make_plan(sa, ca, sb);
-              if (pass == 0 && plan.bits < least) begin
-                least = plan.bits;
-              end
-              if (pass == 1 && plan.bits <= least + least / 8 &&
-                  (plan.count < best.count || (plan.count == best.count && plan.bits < best.bits)))
-              begin
-                best = plan;
-              end
-            end
-          end
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  localparam plan_t Plan = best_plan();
+  localparam tile_plan_t Plan = best_plan(TileRam, DEPTH, WIDTH);
   localparam int unsigned ColsA = Plan.cols_a;
-  localparam int unsigned BitsA = ColsA * ShapeBits[Plan.shape_a];
+  localparam int unsigned BitsA = ColsA * shape_bits(TileRam, Plan.shape_a);
   localparam int unsigned Groups = (Plan.cols_b != 0) ? 2 : 1;
 
   logic [WIDTH-1:0] macro_rdata;
@@ -125,8 +27,8 @@ module inu_ram_macro #(
     localparam int unsigned Cols = (g == 0) ? ColsA : Plan.cols_b;
     localparam int unsigned Lsb = (g == 0) ? 0 : BitsA;
     localparam int unsigned GroupW = (g == 0) ? ((BitsA < WIDTH) ? BitsA : WIDTH) : WIDTH - BitsA;
-    localparam int unsigned MacroWords = ShapeWords[Shape];
-    localparam int unsigned MacroBits = ShapeBits[Shape];
+    localparam int unsigned MacroWords = shape_words(TileRam, Shape);
+    localparam int unsigned MacroBits = shape_bits(TileRam, Shape);
     localparam int unsigned MacroAddrW = $clog2(MacroWords);
     localparam int unsigned Rows = cdiv(DEPTH, MacroWords);
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;

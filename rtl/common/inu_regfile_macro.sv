@@ -1,5 +1,7 @@
 // ASAP7 register-file macro tiling behind inu_ram_1r1w.
-module inu_regfile_macro #(
+module inu_regfile_macro
+  import inu_tile_pkg::*;
+#(
     parameter  int unsigned DEPTH = 128,
     parameter  int unsigned WIDTH = 64,
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -13,94 +15,8 @@ module inu_regfile_macro #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  // SHAPE TABLE (words, bits) of the register files
-  localparam int unsigned ShapeN = 3;
-  localparam int unsigned ShapeWords[ShapeN] = '{32, 64, 128};
-  localparam int unsigned ShapeBits[ShapeN] = '{46, 64, 64};
-  localparam int unsigned FlopShape = ShapeN;  // second group kept in flops
-  localparam int unsigned FlopMaxBits = 2048;
-
-  // A tiling packs Fold words side by side in one macro word, written through the bit mask, and
-  // splits the packed word into a main group of one shape and an optional second group of
-  // another shape or of flops.
-  typedef struct packed {
-    int unsigned fold;
-    int unsigned shape_a;
-    int unsigned cols_a;
-    int unsigned shape_b;
-    int unsigned cols_b;
-    int unsigned count;
-    longint unsigned bits;
-  } plan_t;
-
-  function automatic int unsigned cdiv(input int unsigned a, input int unsigned b);
-    return (a + b - 1) / b;
-  endfunction
-
-  function automatic plan_t make_plan(input int unsigned fold, input int unsigned sa,
-                                      input int unsigned ca, input int unsigned sb);
-    plan_t plan;
-    int unsigned depth;
-    int unsigned rest;
-    depth = cdiv(DEPTH, fold);
-    rest = (ca * ShapeBits[sa] >= fold * WIDTH) ? 0 : fold * WIDTH - ca * ShapeBits[sa];
-    plan.fold = fold;
-    plan.shape_a = sa;
-    plan.cols_a = ca;
-    plan.count = cdiv(depth, ShapeWords[sa]) * ca;
-    plan.bits = longint'(plan.count) * ShapeWords[sa] * ShapeBits[sa];
-    plan.shape_b = sb;
-    plan.cols_b = 0;
-    if (rest != 0 && sb == FlopShape) begin
-      plan.cols_b = rest;
-      plan.bits += longint'(depth * rest);
-    end else if (rest != 0) begin
-      plan.cols_b = cdiv(rest, ShapeBits[sb]);
-      plan.count += cdiv(depth, ShapeWords[sb]) * plan.cols_b;
-      plan.bits += longint'(cdiv(
-          depth, ShapeWords[sb]
-      ) * plan.cols_b) * ShapeWords[sb] * ShapeBits[sb];
-    end
-    return plan;
-  endfunction
-
-  // Fewest macros among the tilings within 12.5% of the least physical bits, because many tiny
-  // macros cost more area and placement effort than a little waste.
-  function automatic plan_t best_plan();
-    longint unsigned least = 64'hFFFF_FFFF_FFFF;
-    plan_t best = '0;
-    best.count = '1;
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int unsigned fold = 1; fold <= 2; fold++) begin
-        for (int unsigned sa = 0; sa < ShapeN; sa++) begin
-          for (int unsigned full = 0; full < 2; full++) begin
-            int unsigned ca = (full != 0) ? cdiv(
-                fold * WIDTH, ShapeBits[sa]
-            ) : fold * WIDTH / ShapeBits[sa];
-            for (int unsigned sb = 0; sb <= ShapeN; sb++) begin
-              plan_t plan;
-              logic  legal;
-              plan = make_plan(fold, sa, ca, sb);
-              legal = ca != 0 && (fold == 1 || (ca == 1 && plan.cols_b == 0)) &&
-                  (sb != FlopShape || plan.cols_b * DEPTH <= FlopMaxBits);
-              if (legal) begin
-                if (pass == 0 && plan.bits < least) begin
-                  least = plan.bits;
-                end
-                if (pass == 1 && plan.bits <= least + least / 8 && (plan.count < best.count ||
-                    (plan.count == best.count && plan.bits < best.bits))) begin
-                  best = plan;
-                end
-              end
-            end
-          end
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  localparam plan_t Plan = best_plan();
+  localparam tile_plan_t Plan = best_plan(TileRegfile, DEPTH, WIDTH);
+  localparam int unsigned FlopShape = shape_count(TileRegfile);  // second group kept in flops
   localparam int unsigned Fold = Plan.fold;
   localparam int unsigned FoldW = (Fold > 1) ? $clog2(Fold) : 1;
   localparam int unsigned LaneShift = (Fold > 1) ? FoldW : 0;
@@ -108,7 +24,7 @@ module inu_regfile_macro #(
   localparam int unsigned PackAddrW = (PackDepth > 1) ? $clog2(PackDepth) : 1;
   localparam int unsigned PackW = Fold * WIDTH;
   localparam int unsigned ColsA = Plan.cols_a;
-  localparam int unsigned BitsA = ColsA * ShapeBits[Plan.shape_a];
+  localparam int unsigned BitsA = ColsA * shape_bits(TileRegfile, Plan.shape_a);
   localparam int unsigned Groups = (Plan.cols_b != 0) ? 2 : 1;
 
   // FOLDING
@@ -182,8 +98,8 @@ module inu_regfile_macro #(
       assign pack_rdata[Lsb+:GroupW] = rdata_q;
     end else begin : g_macros
       localparam int unsigned Cols = (g == 0) ? ColsA : Plan.cols_b;
-      localparam int unsigned MacroWords = ShapeWords[Shape];
-      localparam int unsigned MacroBits = ShapeBits[Shape];
+      localparam int unsigned MacroWords = shape_words(TileRegfile, Shape);
+      localparam int unsigned MacroBits = shape_bits(TileRegfile, Shape);
       localparam int unsigned MacroAddrW = $clog2(MacroWords);
       localparam int unsigned Rows = cdiv(PackDepth, MacroWords);
       localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
