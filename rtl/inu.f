@@ -38,6 +38,7 @@ rtl/snr/inu_snr_rows.sv
 rtl/snr/inu_snr_wgt.sv
 rtl/snr/inu_snr_win.sv
 rtl/stat/inu_stat.sv
+rtl/stat/inu_stat_valid.sv
 rtl/stat/inu_stat_hist.sv
 rtl/stat/inu_stat_zone.sv
 rtl/csr/inu_csr.sv

@@ -30,22 +30,7 @@ module inu_stat_hist
   localparam int unsigned SelLast = BankN;
   localparam int unsigned SelZero = BankN + 1;
   localparam int unsigned SelN = BankN + 2;
-  // valid bits in groups of 16 bins, each with its own group valid bit
-  localparam int unsigned LowW = 4;
-  localparam int unsigned LowN = 1 << LowW;
-  localparam int unsigned GroupN = BinN / LowN;
-  localparam int unsigned HighN = BankN * GroupN;
-
-  function automatic logic [LowN-1:0] decode_low(input logic [LowW-1:0] value);
-    decode_low = '0;
-    decode_low[value] = 1'b1;
-  endfunction
-
-  function automatic logic [HighN-1:0] decode_high(input logic bank,
-                                                   input logic [BinW-LowW-1:0] group);
-    decode_high = '0;
-    decode_high[{bank, group}] = 1'b1;
-  endfunction
+  localparam int unsigned GroupN = BinN / 16;  // valid bits in groups of 16 bins
 
   // LEADING ONE
   logic c_valid_q;
@@ -153,10 +138,6 @@ module inu_stat_hist
   logic [BinW-1:0] g_bin_q;
   logic g_bank_q;
   logic [SelN-1:0] g_sel_q;
-  logic [HighN-1:0] group_valid_q;
-  logic [HighN-1:0][LowN-1:0] valid_q;
-  logic [HighN-1:0] f_high;
-  logic [LowN-1:0] f_low;
   logic [BankN-1:0] ram_re;
   logic [BankN-1:0][BinW-1:0] ram_raddr;
   logic [BankN-1:0][CountW-1:0] ram_rdata;
@@ -185,15 +166,6 @@ module inu_stat_hist
   logic hit;
 
   assign forward = g_valid_q && !f_first_q && (g_bank_q == f_bank_q) && (g_bin_q == f_bin_q);
-  assign f_high  = decode_high(f_bank_q, f_bin_q[BinW-1:LowW]);
-  assign f_low   = decode_low(f_bin_q[LowW-1:0]);
-
-  always_comb begin
-    hit = 1'b0;
-    for (int h = 0; h < HighN; h++) begin
-      hit |= f_high[h] && group_valid_q[h] && ((f_low & valid_q[h]) != '0);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,24 +175,10 @@ module inu_stat_hist
     end
   end
 
-  // The set of the write stage is kept as a pair of one-hot groups, so that no register drives
-  // more than a few tens of valid bits.
-  logic [HighN-1:0] g_set_high_q;
-  logic [ LowN-1:0] g_set_low_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      g_set_high_q <= '0;
-    end else begin
-      g_set_high_q <= f_valid_q ? f_high : '0;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    g_bin_q     <= f_bin_q;
-    g_bank_q    <= f_bank_q;
-    g_set_low_q <= f_low;
-    g_sel_q     <= '0;
+    g_bin_q  <= f_bin_q;
+    g_bank_q <= f_bank_q;
+    g_sel_q  <= '0;
     if (forward) begin
       g_sel_q[SelLast] <= 1'b1;
     end else if (f_first_q || !hit) begin
@@ -257,26 +215,22 @@ module inu_stat_hist
   end
 
   // VALID BITS
-  // A bin counts as written when both its group valid bit and its own bit are set. A clear resets
-  // only the group valid bits of the bank, and the first set in a group after that drops the
-  // other bits of the group. A clear wins over a set of the same cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_valid_q <= '0;
-      valid_q <= '0;
-    end else begin
-      for (int h = 0; h < HighN; h++) begin
-        if (clear[h/GroupN]) begin
-          group_valid_q[h] <= 1'b0;
-        end else if (g_set_high_q[h]) begin
-          group_valid_q[h] <= 1'b1;
-        end
-        if (g_set_high_q[h]) begin
-          valid_q[h] <= g_set_low_q | ({LowN{group_valid_q[h]}} & valid_q[h]);
-        end
-      end
-    end
-  end
+  // The set asked for in the read stage lands with the bank write.
+  logic rd_hit;
+
+  inu_stat_valid #(
+      .GroupN(GroupN)
+  ) u_valid (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .set_i       (f_valid_q),
+      .set_bank_i  (f_bank_q),
+      .set_index_i (f_bin_q),
+      .look_bank_i ({rd_bank_i, f_bank_q}),
+      .look_index_i({rd_idx_i, f_bin_q}),
+      .look_hit_o  ({rd_hit, hit})
+  );
 
   // BANKS
   for (genvar k = 0; k < BankN; k++) begin : g_bank
@@ -301,20 +255,8 @@ module inu_stat_hist
   logic rd_hit_q;
   logic rd_forward_q;
   logic rd_forward;
-  logic [HighN-1:0] rd_high;
-  logic [LowN-1:0] rd_low;
-  logic rd_hit;
 
   assign rd_forward = g_valid_q && (g_bank_q == rd_bank_i) && (g_bin_q == rd_idx_i);
-  assign rd_high = decode_high(rd_bank_i, rd_idx_i[BinW-1:LowW]);
-  assign rd_low = decode_low(rd_idx_i[LowW-1:0]);
-
-  always_comb begin
-    rd_hit = 1'b0;
-    for (int h = 0; h < HighN; h++) begin
-      rd_hit |= rd_high[h] && group_valid_q[h] && ((rd_low & valid_q[h]) != '0);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,9 +284,6 @@ module inu_stat_hist
   `INU_ASSERT(clear_not_read, !(rd_issue_i && clear[rd_bank_i]))
   `INU_ASSERT_KNOWN(valid_known, {c_valid_q, d_valid_q, f_valid_q, g_valid_q})
   `INU_ASSERT(select_onehot, g_valid_q |-> $onehot(g_sel_q))
-  `INU_ASSERT(set_matches_bin, g_valid_q |-> (g_set_high_q == decode_high(g_bank_q,
-                                                                          g_bin_q[BinW-1:LowW])))
-  `INU_ASSERT(set_idle, !g_valid_q |-> (g_set_high_q == '0))
   `INU_COVER(cover_forward, f_valid_q && forward)
   `INU_COVER(cover_read_forward, rd_issue_i && rd_forward)
 

@@ -31,26 +31,7 @@ module inu_stat_zone
   localparam int unsigned LowW = 24;
   localparam int unsigned HighW = SumW - LowW;
   localparam int unsigned EntryW = SumW + CountW;
-  // valid bits in groups of 16 zones, each with its own group valid bit
-  localparam int unsigned SlotW = 4;
-  localparam int unsigned SlotN = 1 << SlotW;
-  localparam int unsigned GroupW = ZoneW - SlotW;
-  localparam int unsigned GroupN = ZoneN / SlotN;
-  localparam int unsigned HighN = BankN * GroupN;
-
-  function automatic logic [SlotN-1:0] decode_low(input logic [SlotW-1:0] slot);
-    decode_low = '0;
-    decode_low[slot] = 1'b1;
-  endfunction
-
-  function automatic logic [HighN-1:0] decode_high(input logic bank,
-                                                   input logic [GroupW-1:0] group);
-    for (int k = 0; k < BankN; k++) begin
-      for (int g = 0; g < GroupN; g++) begin
-        decode_high[k*GroupN+g] = (bank == 1'(k)) && (group == GroupW'(g));
-      end
-    end
-  endfunction
+  localparam int unsigned GroupN = ZoneN / 16;  // valid bits in groups of 16 zones
 
   typedef struct packed {
     logic [ZoneW-1:0] zone;
@@ -69,8 +50,6 @@ module inu_stat_zone
   logic emit;
   run_t op_q;
   logic op_valid_q;
-  logic [HighN-1:0] op_high_q;
-  logic [SlotN-1:0] op_low_q;
 
   assign change = in_valid_i && !in_sof_i && run_valid_q && !run_closing_q &&
       (in_zone_i != run_q.zone);
@@ -93,13 +72,6 @@ module inu_stat_zone
     end
   end
 
-  // The decoded zone is loaded every cycle to keep it off the emit enable. It is used only while
-  // op_valid_q is set, and then it matches op_q.
-  always_ff @(posedge clk_i) begin
-    op_high_q <= decode_high(run_q.bank, run_q.zone[ZoneW-1:SlotW]);
-    op_low_q  <= decode_low(run_q.zone[SlotW-1:0]);
-  end
-
   always_ff @(posedge clk_i) begin
     if (emit) begin
       op_q <= run_q;
@@ -120,8 +92,6 @@ module inu_stat_zone
 
   // READ STAGE
   // The first update of a frame clears the bank's valid bits and needs no read.
-  logic [HighN-1:0] group_valid_q;
-  logic [HighN-1:0][SlotN-1:0] valid_q;
   logic [BankN-1:0] ram_re;
   logic [BankN-1:0][ZoneW-1:0] ram_raddr;
   logic [BankN-1:0][EntryW-1:0] ram_rdata;
@@ -146,8 +116,6 @@ module inu_stat_zone
 
   // ADD STAGE, low sum half and count
   run_t add_q;
-  logic [HighN-1:0] add_high_q;
-  logic [SlotN-1:0] add_low_q;
   logic add_valid_q;
   logic add_hit_q;
   logic [EntryW-1:0] old_entry;
@@ -156,13 +124,6 @@ module inu_stat_zone
   logic [LowW:0] low_sum;
   logic kill;
   logic op_hit;
-
-  always_comb begin
-    op_hit = 1'b0;
-    for (int h = 0; h < HighN; h++) begin
-      op_hit |= op_high_q[h] && group_valid_q[h] && ((op_low_q & valid_q[h]) != '0);
-    end
-  end
 
   // An older update of a bank that is being cleared belongs to a discarded frame.
   assign kill = clear[add_q.bank];
@@ -174,17 +135,14 @@ module inu_stat_zone
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       add_valid_q <= 1'b0;
-      add_high_q  <= '0;
     end else begin
       add_valid_q <= op_valid_q;
-      add_high_q  <= op_valid_q ? op_high_q : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     add_q <= op_q;
     add_hit_q <= op_hit;
-    add_low_q <= op_low_q;
   end
 
   // WRITE STAGE, high sum half
@@ -198,22 +156,17 @@ module inu_stat_zone
   logic [CountW-1:0] wr_count_q;
   logic [HighW-1:0] high_sum;
   logic [EntryW-1:0] wr_entry;
-  logic [HighN-1:0] wr_set_high_q;
-  logic [SlotN-1:0] wr_set_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_q <= 1'b0;
-      wr_set_high_q <= '0;
     end else begin
       wr_valid_q <= add_valid_q && !kill;
-      wr_set_high_q <= kill ? '0 : add_high_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     wr_zone_q <= add_q.zone;
-    wr_set_low_q <= add_low_q;
     wr_bank_q <= add_q.bank;
     wr_low_q <= low_sum[LowW-1:0];
     wr_carry_q <= low_sum[LowW];
@@ -226,26 +179,22 @@ module inu_stat_zone
   assign wr_entry = {high_sum, wr_low_q, wr_count_q};
 
   // VALID BITS
-  // A zone counts as written when both its group valid bit and its own bit are set. A clear
-  // resets only the group valid bits of the bank, and the first set in a group after that drops
-  // the other bits of the group. A clear wins over a set of the same cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_valid_q <= '0;
-      valid_q <= '0;
-    end else begin
-      for (int h = 0; h < HighN; h++) begin
-        if (clear[h/GroupN]) begin
-          group_valid_q[h] <= 1'b0;
-        end else if (wr_set_high_q[h]) begin
-          group_valid_q[h] <= 1'b1;
-        end
-        if (wr_set_high_q[h]) begin
-          valid_q[h] <= wr_set_low_q | ({SlotN{group_valid_q[h]}} & valid_q[h]);
-        end
-      end
-    end
-  end
+  // The set asked for in the add stage lands with the bank write.
+  logic rd_hit;
+
+  inu_stat_valid #(
+      .GroupN(GroupN)
+  ) u_valid (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .set_i       (add_valid_q && !kill),
+      .set_bank_i  (add_q.bank),
+      .set_index_i (add_q.zone),
+      .look_bank_i ({rd_bank_i, op_q.bank}),
+      .look_index_i({rd_idx_i, op_q.zone}),
+      .look_hit_o  ({rd_hit, op_hit})
+  );
 
   // BANKS
   for (genvar k = 0; k < BankN; k++) begin : g_bank
@@ -267,19 +216,6 @@ module inu_stat_zone
   logic rd_bank_q;
   logic rd_hit_q;
   logic [EntryW-1:0] rd_entry;
-  logic [HighN-1:0] rd_high;
-  logic [SlotN-1:0] rd_low;
-  logic rd_hit;
-
-  assign rd_high = decode_high(rd_bank_i, rd_idx_i[ZoneW-1:SlotW]);
-  assign rd_low  = decode_low(rd_idx_i[SlotW-1:0]);
-
-  always_comb begin
-    rd_hit = 1'b0;
-    for (int h = 0; h < HighN; h++) begin
-      rd_hit |= rd_high[h] && group_valid_q[h] && ((rd_low & valid_q[h]) != '0);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,12 +240,6 @@ module inu_stat_zone
   `INU_ASSERT(read_port_free, !(rd_issue_i && rmw_read && (rd_bank_i == op_q.bank)))
   `INU_ASSERT(zone_range, in_valid_i |-> (in_zone_i < ZoneW'(ZoneN)))
   `INU_ASSERT(run_count_range, run_valid_q |-> (run_q.count != '0))
-  `INU_ASSERT(set_matches_zone, wr_valid_q |-> (wr_set_high_q == decode_high(
-                                wr_bank_q, wr_zone_q[ZoneW-1:SlotW])))
-  `INU_ASSERT(set_idle, !wr_valid_q |-> (wr_set_high_q == '0))
-  `INU_ASSERT(op_matches_zone, op_valid_q |-> (op_high_q == decode_high(op_q.bank,
-                                                                        op_q.zone[ZoneW-1:SlotW])))
-  `INU_ASSERT(op_slot_matches_zone, op_valid_q |-> (op_low_q == decode_low(op_q.zone[SlotW-1:0])))
   `INU_COVER(cover_clear_kill, add_valid_q && kill)
 
 endmodule
