@@ -10,7 +10,7 @@ module tb_inu_stg;
   localparam int unsigned BeatW = 2 * IN_BITS;
   localparam int unsigned Pitch = (MAX_WIDTH * IN_BITS + 2047) / 2048;
   localparam int unsigned MaxU = 40;  // frame units in one run
-  localparam int unsigned MaxH = 80;
+  localparam int unsigned MaxH = 130;
   localparam int unsigned MaxB = 192;  // beats in a line
   localparam longint unsigned RingBase = 64'h12_3456;
   localparam int unsigned Watchdog = 4_000_000;
@@ -96,6 +96,11 @@ module tb_inu_stg;
   bit rd_hold_armed;
   int held_reads;
   bit allow_refuse;
+  int stall_out_unit;  // output held until this long unit has been sent, -1 for none
+  int stall_out_extra;  // and for this many cycles after it
+  longint stall_out_end;
+  bit out_stall;
+  bit ring_full_seen;
   int refused_long;
   int refused_short;
   int errors = 0;
@@ -681,8 +686,17 @@ module tb_inu_stg;
   endfunction
 
   always @(posedge clk_i) begin
+    if (stall_out_unit >= 0 && lu > stall_out_unit && stall_out_end == 0) begin
+      stall_out_end = longint'(cycle) + stall_out_extra;
+    end
+    out_stall = (stall_out_unit >= 0) &&
+                (lu <= stall_out_unit || stall_out_end == 0 || longint'(cycle) < stall_out_end);
+    if (rst_ni && u_dut.u_queue.used == 8'(RingSlots)) ring_full_seen = 1;
+  end
+
+  always @(posedge clk_i) begin
     if (rst_ni) begin
-      pair_ready <= (rand_range(0, 99) < p_ready);
+      pair_ready <= (rand_range(0, 99) < p_ready) && !out_stall;
       if (pair_valid && pair_ready) begin
         inu_pair_beat_t exp;
         int g;
@@ -841,6 +855,11 @@ module tb_inu_stg;
     pairs_checked = 0;
     ring_err_events = 0;
     allow_refuse = 0;
+    stall_out_unit = -1;
+    stall_out_extra = 0;
+    stall_out_end = 0;
+    out_stall = 0;
+    ring_full_seen = 0;
     refused_long = 0;
     refused_short = 0;
     p_idle = 20;
@@ -945,6 +964,37 @@ module tb_inu_stg;
         lat_min = 20;
         lat_max = 200;
       end
+
+      // The ring fills while the reader waits for its next frame. The output is held until a
+      // 128-line long frame has been written and answered, so the reader starts that frame with
+      // every slot in use and the free pointer on its first line.
+      new_scenario();
+      p_idle = 0;
+      p_ready = 100;
+      p_mem_ready = 100;
+      lat_min = 20;
+      lat_max = 60;
+      add_unit(1, 1, 0, 32, 4);
+      add_unit(1, 1, 64, 32, 128);
+      stall_out_unit = 1;
+      stall_out_extra = 1000;
+      stall_out_end = 0;
+      ring_full_seen = 0;
+      fork
+        run_units("ring_full_start");
+        begin
+          repeat (200_000) @(posedge clk_i);
+          $display("TEST FAILED: ring_full_start hung at check unit %0d row %0d", cu, cr);
+          $fatal(1);
+        end
+      join_any
+      disable fork;
+      if (!ring_full_seen) fail("ring never full in ring_full_start");
+      stall_out_unit = -1;
+      p_idle = 20;
+      p_ready = 60;
+      lat_min = 20;
+      lat_max = 200;
 
       // released long frames and absent short frames
       new_scenario();
