@@ -272,7 +272,9 @@ module inu_stg_queue
   assign done_dist = done_seq_i - look_seq_i;
   assign look_bad_o = bad_q[look_seq_i[IdxW-1:0]];
   assign look_closed_o = !(open_valid_i && (open_seq_i == look_seq_i));
-  assign look_done_o = (done_dist != '0) && !done_dist[SeqW-1];
+  // A full ring puts the write-response pointer a whole ring past the oldest line, so a line is
+  // answered when the pointer is 1 to Slots lines past it.
+  assign look_done_o = (done_dist - 1'b1) < SeqW'(Slots);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
