@@ -106,6 +106,20 @@ Long lines are packed at ``IN_BITS`` a pixel into bursts, each line from a burst
 
 The ring reader reads the lines of the paired frame at the head of the short-frame queue, in order, each line once, skipping bad lines. A read burst is requested only after the write response of that burst, and only when the read FIFO has room for it. A slot is freed when its last read burst has returned, or when it is skipped or released. Slots are freed in order, so a free pointer that only advances keeps the ring simple.
 
+The reader works on one line at a time. At the start of each frame it spends three cycles on the frame's geometry, then decides the lines in order:
+
+- A closed line with its bad bit set is skipped, and its slot is freed at once, even while some of its writes are still in flight.
+- A line beyond the lines written is absent once its long frame is closed, and the reader waits until then.
+- Any other line is read once it is closed and every one of its bursts has its write response. This waits for the whole line, which is stricter than the burst-by-burst rule of the interface note.
+
+The writer keeps a write-response pointer, the sequence number (slot index and a wrap bit, 8 bits for 128 slots) just past the last line whose last burst has been answered. A line is answered when this pointer is 1 to 128 lines past it. The value 128 occurs when every slot is in use and every line has been answered, and the reader must then still read the oldest line.
+
+Each decision pushes a descriptor for the join, and the reader stalls while 16 descriptors wait. Read bursts leave through one request register, only while the read FIFO has room for a burst counted from both its fetch and its fill positions, and each burst pushes a tag (slot and context) with a last-burst flag. When the data of a flagged burst have returned, its slot is marked free. When the frame ends at the join while a line is half read, the flag of the newest tag is set, no further burst of that line is issued, and the release starts at the next line.
+
+A freed slot is marked in a table and the free pointer passes marked slots in order, one a cycle. A release walks its range of slots one a cycle, and the walks of several contexts go lowest context first. A context must not be released again while its walk is pending, which the queue asserts.
+
+Freeing a bad or released line with its writes in flight is safe because the slot is taken again only after every write of its previous line has been answered. The writer holds only a few lines that wait for write responses, because its 16 write tags, 4 buffered bursts and 4 lines in the packer bound them to a few dozen, against 128 slots. Ring writes share one ID, so a new line's writes are performed after the old ones. The bad bits name a slot by its index and the write-response pointer is compared modulo 256, and both rely on the same bound.
+
 The join pops a short beat only when the long beat for it is at the head of the read FIFO, or when the long line is known absent (not written and the long frame closed, a bad slot, or an unpaired frame). Line and frame structure at the join come from the start-of-line and start-of-frame markers in the short FIFO. A line that ends early is padded with its last beat. The last beat of a line is held until the next marker shows whether it ends the frame, unless it is line ``HEIGHT`` - 1. At the end of a frame the join releases the long entry and its unread slots.
 
 Storage budget

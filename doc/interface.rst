@@ -552,6 +552,10 @@ Requests that meet
      - The slot is freed only when the last burst that was issued for it has returned.
    * - Ring slots of a released long frame with writes in flight
      - Freed at once. Ring writes share one ID and complete in order, and no further burst of the released line is issued.
+   * - Ring slot of a bad line that the reader skips with writes in flight
+     - Freed at once. The slot is written again only after every write of the bad line has returned its response.
+   * - Ring slot read when every slot is in use
+     - Read as usual. A full ring whose lines have all returned their write responses never stops the reader.
    * - Ring or reference read data that return after their frame has ended
      - Dropped. They keep their read FIFO space until they return.
    * - Prefetched reference read of a cut frame against the next frame's write of the same row

@@ -1,7 +1,7 @@
 Model check of the memory ordering rules
 ========================================
 
-The stagger ring and the reference buffers are the two places where the block's own requests meet in DRAM. We check their ordering rules with two message-level Murphi models, run by Rumur outside CI through ``make model``. Both follow the interface note (Requests that meet, DRAM layout, Errors) and the architecture note (Stagger ring), not the RTL, and both run against the same memory:
+The stagger ring and the reference buffers are the two places where the block's own requests meet in DRAM. We check their ordering rules with two message-level Murphi models, and the ring reader of ``inu_stg``, which reads slot state and frees slots cycles later, with a third model that follows its RTL cycle by cycle. All three run by Rumur outside CI through ``make model``. The two message models follow the interface note (Requests that meet, DRAM layout, Errors) and the architecture note (Stagger ring), not the RTL, and both run against the same memory:
 
 - Writes of one AXI ID are performed and answered in order.
 - Reads of one ID are answered in order, but each read is performed at any moment between its request and its data, so it can see a write that was issued after it, or miss one issued before it whose response has not come back.
@@ -28,8 +28,12 @@ Models
      - 2 rows of 1 burst, buffers A and B, row offset -1, 0 or +1, read FIFO of 2 bursts, 2 writes in flight
      - 22,968
      - under 1 s
+   * - ``stg_pipe.m``
+     - 2 slots, 2 lines a frame, 2 bursts a line, 2 contexts, 2 short frames waiting, read FIFO of 2 bursts, 4 read tags, 2 descriptors, 2 write bursts held by the writer
+     - 604,002
+     - 85 s
 
-Run times are for 4 threads. ``make model`` also builds each model with a seeded fault and requires the check to report it, so a model that can no longer fail is caught. The whole target takes about a minute. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
+Run times are for 4 threads. ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took 172 s on a shared machine. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
 
 We ran the ring model once at 3 slots. It passed with 13.9 million states in 256 s, which is too close to the time limit for ``make model``, so the target uses 2 slots. Two slots still wrap the ring within one frame of two lines, so a slot is reused while the frame before it is being read.
 
@@ -54,7 +58,51 @@ The checks are:
    * - Deadlock
      - From every state the model can reach the state where every frame has finished, every response has returned and every slot is free (Rumur ``liveness``), and no state is stuck.
 
-Seeded faults: a cut frame frees a partly read slot at once (fault 1, caught as a ring write to a slot with a read in flight), and the reader starts a closed line before its write responses (fault 2, caught as a read ahead of a write response).
+Test faults, applied to copies: a cut frame frees a partly read slot at once (fault 1, caught as a ring write to a slot with a read in flight), and the reader starts a closed line before its write responses (fault 2, caught as a read ahead of a write response).
+
+Ring reader pipeline
+--------------------
+
+``stg_pipe.m`` follows the RTL of ``inu_stg_queue``, ``inu_stg_rd`` and the wiring of ``inu_stg`` between them and the join. One firing of its rule is one clock cycle. The rule's parameters are the inputs of that cycle: a long beat (start of frame, start of line, a burst, an abort) or a frame event (close, release, pair, absent), the memory taking the read request, returning the oldest read burst, answering the oldest ring write, and the join going on, stalling, or taking a short start of frame at the end of its line. The body first forms the combinational signals from the registers, then every register, as the RTL's blocks do. It keeps the RTL's tables:
+
+- the long-frame queue (first slot, lines, closed, released, paired per context), the latest frame, and the release walker's pending bit and slot range per context, walked one slot a cycle from the lowest context;
+- the short-frame queue;
+- the slot table with its bad and freeable bits, and the allocation and free pointers with their wrap bit, the free pointer passing one freed slot a cycle;
+- the reader's state machine (three cycles at a frame start, decide, issue, done), its line and burst counters, the request register, the tag FIFO with its last-burst flags, the cut that sets the flag of the newest tag, the read FIFO positions and the descriptor queue;
+- the join's frame, line and burst state, with its line held until the next marker.
+
+The writer and the memory are cut down to what the reader sees. A line takes a slot, its bursts join a write queue in order, and a line that is aborted or killed by its frame's release closes with its bad bit set and a last burst. Ring writes are answered in order at any later cycle, which moves the write-response pointer. Ring reads share ID 0, so their data return in request order, each burst at any cycle after the memory has taken it. The read FIFO positions are kept as their two differences (reserved but not filled, filled but not fetched), and the fetch position moves when the join takes a burst. The state is rotated after each cycle so that the free pointer sits at slot 0, because the ring behaves the same under a rotation, and fields that nothing reads are undefined.
+
+The checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - Ownership
+     - The free pointer never passes a slot while a read tag names it. A new line never takes a slot with a read, or a write of its previous line, in flight. Returns, skips and walks mark only slots in use, and a return only when its burst is the last read of the slot in flight.
+   * - Order
+     - A line is read only when it is closed, not bad and answered, and only while it is in use. No read burst is issued while a write of its slot is queued. A line is read at most once for each allocation of its slot.
+   * - Data
+     - Every burst that the join takes belongs to the line the join is on.
+   * - Tables
+     - The read FIFO is never reserved past its size, there is one tag for every burst in flight, the short-frame and descriptor queues never overflow, and no context is released while its walk is pending.
+   * - Progress
+     - From every state, a drain reaches the idle state (no frame, no slot in use, nothing in flight). During a drain no frame or line starts, an open line aborts, the latest frame is released or closed, the memory answers at once and the join never stalls. A drain that stops short ends in a state whose only successor is itself, which Rumur reports as a deadlock (``--deadlock-detection stuttering``).
+
+We use the drain because a Rumur ``liveness`` property over this model ran far past the time limit in its final proof. The drain is a bounded policy rather than any path, so it checks more than the ``liveness`` property would.
+
+The model assumes three things that its environment guarantees in the design:
+
+- A new line takes a slot only while fewer lines than slots wait for write responses. The RTL's writer holds a few dozen such lines at most, against 128 slots (architecture note, Stagger ring).
+- A context is handed out again only after its release walk has ended.
+- A frame event never comes in the cycle of a long beat.
+
+Two deliberate test faults are applied by ``make model`` to copies of ``stg_pipe.m`` (``build/model/stg_pipe_cut.m`` and ``stg_pipe_wrap.m``), and each copy must fail with its own report:
+
+- ``stg_pipe_cut``: a line cut while half read frees its slot at the cut instead of when its last issued burst returns, as the RTL did before it was fixed. It is caught as a slot freed with a read in flight, in 11 cycles.
+- ``stg_pipe_wrap``: the reader takes a line as answered only when the write-response pointer is less than half the sequence past it, as the RTL did before the fix below. It is caught as a deadlock, in 7 cycles and a drain.
 
 Reference buffers
 -----------------
@@ -63,22 +111,33 @@ Reference buffers
 
 The checks are that a reference read never returns data older than the last write of that row by the frame that wrote the buffer, unless that write failed (the row is then used like a failed read), that write responses of one buffer come back in row order, that no reference write meets a read whose data will be used, and the same deadlock check as the ring.
 
-Seeded faults: no read gating (fault 1, caught as a stale read in 11 steps, which is review case R1), and a frame after a bad frame that does not bypass (fault 2, caught as a deadlock, because its gated read waits for rows that were never written).
+Test faults, applied to copies: no read gating (fault 1, caught as a stale read in 11 steps, which is review case R1), and a frame after a bad frame that does not bypass (fault 2, caught as a deadlock, because its gated read waits for rows that were never written).
 
 What the writer had to decide
 -----------------------------
 
 The specification leaves these points open. Each model takes the choice below, and the specification should state it.
 
-- A line whose read is partly issued when its frame ends at the join (a frame cut short) is not freed at once. No further burst of it is issued, and the slot is freed when the last burst already requested has returned. Freeing it at once lets the ring write a new line into the slot while the old read is still in flight (seeded fault 1).
+- A line whose read is partly issued when its frame ends at the join (a frame cut short) is not freed at once. No further burst of it is issued, and the slot is freed when the last burst already requested has returned. Freeing it at once lets the ring write a new line into the slot while the old read is still in flight (test fault 1 of the ring model).
 - A slot of a released line can be freed while its writes are still in flight. This is safe because ring writes share one ID, so the new line's writes are performed after the old ones and the reader waits for the new line's responses. The writer must stop issuing bursts of a line once its frame is released.
 - Read data of a frame that has ended are dropped when they return. In the model they keep their read FIFO space until then.
 - The reference reads of a frame start at its start of frame at the temporal filter, when the bypass decision is known. A reader that prefetched the next frame's rows earlier would have to cancel them when the current frame turns out bad.
+- The ring reader reads a line only after the write responses of all its bursts, skips a closed bad line without waiting for them, and takes a line as answered when the write-response pointer is 1 to 128 lines past it. The architecture note now states these points.
 - The write-response count of a buffer starts again at the start of the frame that writes it, before any read of the following frame can look at it.
 - A prefetched reference read of a frame that is cut short can meet the next frame's write of the same row. Its data are dropped, so the order is free.
 
 What the models leave out
 -------------------------
+
+In the ring reader pipeline:
+
+- Write and read errors. A write error sets the bad bit of its line like an abort, which the model covers, but not at the same cycle.
+- The word-level fetch, stage and unpack between the read FIFO and the join. In the RTL the fetch runs a few words ahead of the join.
+- The writer's packer and burst buffer, and the arbitration in ``inu_mem``.
+- The third context, the frame geometry (every frame has 2 lines of 2 bursts), and the timing rules of pairing. Any unpaired latest frame can be paired or released at any cycle.
+- The short FIFO. The join decides at any cycle whether the next marker starts a line or a frame.
+
+In the message models:
 
 - The pixel data and packing (only which line a burst belongs to is kept), read errors, and the contents of a failed write.
 - Short frames with no long partner, which never touch the ring, and more than one short frame waiting.
@@ -90,7 +149,9 @@ What the models leave out
 Counterexamples
 ---------------
 
-The models with the rules above found no error. The seeded faults give two cases that the tests should cover:
+The ring reader pipeline found one fault in the RTL. The reader took a line as answered when the write-response pointer was 1 to 127 lines past it, the upper half of the 8-bit distance being read as behind. With every one of the 128 slots in use and answered, the pointer is 128 lines past the oldest line. A reader that then starts a frame whose first line is the oldest in the ring (the frame before it still held at the join, so the ring filled meanwhile) waits for ever, and the join and the output with it. The model showed it in 7 cycles at 2 slots. The ``ring_full_start`` case of the ``inu_stg`` unit testbench holds the output until a 128-line long frame at stagger 64 has been written and answered behind a 4-line frame. It hung on the old RTL and passes since ``inu_stg_queue`` takes 1 to 128 lines as answered.
+
+The message models with the rules above found no error. Their test faults give two cases that the tests should cover:
 
 - Ring, fault 1. A frame has a bad line 0 and a good line 1. The reader skips line 0 and issues the first read burst of line 1. The next long frame takes the freed slot of line 0. The short frame is cut after line 0, so the join ends the frame while line 1 is half read. If the slot of line 1 is freed at once, the next long line is written into it while its read is still in flight.
 - Reference, fault 1. A bypassed frame writes both rows of buffer A, and the next frame reads row 0 of A before the write response of row 0 has come back. The memory performs the read first and returns the data of the frame before.

@@ -8,7 +8,6 @@ const
   SFQ_DEPTH: 1;                 -- short-frame queue entries
   RD_FIFO: 2;                   -- read FIFO, in bursts
   WR_DEPTH: 2;                  -- ring writes in flight
-  FAULT: 0;                     -- 0 none, else a seeded fault (see doc)
 
 type
   slot_t: 0..SLOTS-1;
@@ -387,7 +386,7 @@ begin
   if dec < ent[e].lines then
     s := ring(ent[e].first, dec);
     if slot[s].state = S_DONE &
-       (slot[s].wr_resp = slot[s].wr_issued | FAULT = 2) then
+       slot[s].wr_resp = slot[s].wr_issued then
       if slot[s].bad then
         slot[s].state := S_FREED;
         absent[dec] := true;
@@ -561,12 +560,8 @@ begin
     if rd_active then
       s := reading_slot();
       rd_active := false;
-      if FAULT = 1 then
-        slot[s].state := S_FREED;
-      else
-        slot[s].rel := true;
-        try_free_read(s);
-      end;
+      slot[s].rel := true;
+      try_free_read(s);
     end;
     release_lines(e, dec);
     free_entry(e);

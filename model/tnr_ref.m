@@ -4,7 +4,6 @@ const
   ROWS: 2;                      -- HEIGHT, one burst a row
   RD_FIFO: 2;                   -- reference read FIFO, in bursts
   WR_DEPTH: 2;                  -- reference writes in flight
-  FAULT: 0;                     -- 0 none, else a seeded fault (see doc)
 
 type
   buf_t: 0..1;
@@ -121,7 +120,7 @@ end;
 ruleset d: dy_t; byp: boolean do
   rule "frame start at the temporal filter"
     !active & wr_row = out_row &
-    (byp | !(prev_bad & FAULT != 2)) &
+    (byp | !prev_bad) &
     (byp | forall r: row_t do !werr[1 - wbuf][r] end)
   ==>
   begin
@@ -152,7 +151,7 @@ endruleset;
 
 rule "reference read"
   active & !bypass & rd_i < ROWS & res < RD_FIFO &
-  (cnt[rbuf()] > ref_row(rd_i) | FAULT = 1)
+  cnt[rbuf()] > ref_row(rd_i)
 ==>
 begin
   rq[rq_count].buf := rbuf();
