@@ -35,6 +35,8 @@ Models
 
 Run times are for 4 threads. ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took 172 s on a shared machine. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
 
+We ran the pipeline model once at 3 slots (a sequence of 6). It passed with 2,266,990 states in 911 s, so the target uses 2 slots, where a frame of two lines already fills the ring.
+
 We ran the ring model once at 3 slots. It passed with 13.9 million states in 256 s, which is too close to the time limit for ``make model``, so the target uses 2 slots. Two slots still wrap the ring within one frame of two lines, so a slot is reused while the frame before it is being read.
 
 Stagger ring
@@ -91,13 +93,13 @@ The checks are:
    * - Progress
      - From every state, a drain reaches the idle state (no frame, no slot in use, nothing in flight). During a drain no frame or line starts, an open line aborts, the latest frame is released or closed, the memory answers at once and the join never stalls. A drain that stops short ends in a state whose only successor is itself, which Rumur reports as a deadlock (``--deadlock-detection stuttering``).
 
-We use the drain because a Rumur ``liveness`` property over this model ran far past the time limit in its final proof. The drain is a bounded policy rather than any path, so it checks more than the ``liveness`` property would.
+We use the drain because Rumur's proof of a ``liveness`` property over this model ran past the 300 s limit. Reaching the idle state under one fixed policy implies that it can be reached, so the drain checks at least as much. A drain that went round a cycle of states would not be reported. Every drain step moves a queue, a counter or a pointer forward, so we do not expect one.
 
-The model assumes three things that its environment guarantees in the design:
+The model restricts its inputs in three ways:
 
 - A new line takes a slot only while fewer lines than slots wait for write responses. The RTL's writer holds a few dozen such lines at most, against 128 slots (architecture note, Stagger ring).
-- A context is handed out again only after its release walk has ended.
-- A frame event never comes in the cycle of a long beat.
+- A context is handed out again only after its release walk has ended. The queue asserts that a context is never released while its walk is pending, but nothing in the design enforces it, because a long frame released without a short partner frees its context at once.
+- A frame event never comes in the cycle of a long beat, which keeps the number of rule instances down. The interface allows it, so that collision of the ring writer is left to simulation.
 
 Two deliberate test faults are applied by ``make model`` to copies of ``stg_pipe.m`` (``build/model/stg_pipe_cut.m`` and ``stg_pipe_wrap.m``), and each copy must fail with its own report:
 

@@ -40,6 +40,9 @@ Features and cases
    * - Error responses on each stream
      - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr``
      - ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``
+   * - Ring full at the start of a frame, every slot answered
+     - ``ring_full_start`` in the ``inu_stg`` unit testbench
+     -
    * - Overflow of the short FIFO and recovery
      - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``
      - ``overflow_recovered``
