@@ -551,7 +551,7 @@ Requests that meet
    * - Ring slot of a line partly read when its frame ends (cut frame)
      - The slot is freed only when the last burst that was issued for it has returned.
    * - Ring slots of a released long frame with writes in flight
-     - Freed at once. Ring writes share one ID and complete in order, and no further burst of the released line is issued.
+     - Freed at once. The line takes no further beat, but its bursts already in the write buffer, and the last one closed by the release, are still written. Ring writes share one ID and complete in order, so they are performed and answered before any write of the slot's next line.
    * - Ring slot of a bad line that the reader skips with writes in flight
      - Freed at once. The slot is written again only after every write of the bad line has returned its response.
    * - Ring slot read when every slot is in use

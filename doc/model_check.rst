@@ -121,7 +121,7 @@ What the writer had to decide
 The specification leaves these points open. Each model takes the choice below, and the specification should state it.
 
 - A line whose read is partly issued when its frame ends at the join (a frame cut short) is not freed at once. No further burst of it is issued, and the slot is freed when the last burst already requested has returned. Freeing it at once lets the ring write a new line into the slot while the old read is still in flight (test fault 1 of the ring model).
-- A slot of a released line can be freed while its writes are still in flight. This is safe because ring writes share one ID, so the new line's writes are performed after the old ones and the reader waits for the new line's responses. The writer must stop issuing bursts of a line once its frame is released.
+- A slot of a released line can be freed while its writes are still in flight. This is safe because ring writes share one ID, so the new line's writes are performed after the old ones and the reader waits for the new line's responses. The writer must take no further beat of a line once its frame is released. The bursts that it has already buffered are still written, which is safe for the same reason, and the pipeline model writes them.
 - Read data of a frame that has ended are dropped when they return. In the model they keep their read FIFO space until then.
 - The reference reads of a frame start at its start of frame at the temporal filter, when the bypass decision is known. A reader that prefetched the next frame's rows earlier would have to cancel them when the current frame turns out bad.
 - The ring reader reads a line only after the write responses of all its bursts, skips a closed bad line without waiting for them, and takes a line as answered when the write-response pointer is 1 to 128 lines past it. The architecture note now states these points.
