@@ -31,9 +31,9 @@ Models
    * - ``stg_pipe.m``
      - 2 slots, 2 lines a frame, 2 bursts a line, 2 contexts, 2 short frames waiting, read FIFO of 2 bursts, 4 read tags, 2 descriptors, 2 write bursts held by the writer
      - 604,002
-     - 85 s
+     - 69 s
 
-Run times are for 4 threads. ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took 172 s on a shared machine. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
+Run times are for 4 threads. ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took 157 s on a shared machine. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
 
 We ran the pipeline model once at 3 slots (a sequence of 6). It passed with 2,266,990 states in 911 s, so the target uses 2 slots, where a frame of two lines already fills the ring.
 
