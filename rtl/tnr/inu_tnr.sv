@@ -124,12 +124,47 @@ module inu_tnr
   logic [RowW-1:0] rd_row;
   logic rd_row_failed;
 
-  assign cfg = ctx_cfg_i[ctx_q];
+  assign cfg  = ctx_cfg_i[ctx_q];
   assign rbuf = !wbuf_q;
 
-  assign in_ready_o = (state_q == F_RUN) && core_ready && (!reading_q || ref_valid);
-  assign take = in_valid_i && in_ready_o;
-  assign frame_end = take && in_i.eof;
+  // INPUT REGISTER
+  // Merged beats enter a two-entry FIFO, so the compander's first multiply and
+  // the port's ready both start at a flop.
+  logic beat_valid;
+  inu_pix_beat_t beat;
+  logic in_run_q;
+  logic in_full;
+  logic in_empty;
+  logic [1:0] in_level;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_run_q <= 1'b0;
+    end else begin
+      in_run_q <= 1'b1;
+    end
+  end
+
+  assign in_ready_o = in_run_q && !in_full;
+
+  inu_fifo #(
+      .WIDTH($bits(inu_pix_beat_t)),
+      .DEPTH(2)
+  ) u_in (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (in_valid_i && in_ready_o),
+      .data_i (in_i),
+      .full_o (in_full),
+      .pop_i  (take),
+      .data_o (beat),
+      .empty_o(in_empty),
+      .level_o(in_level)
+  );
+
+  assign beat_valid = !in_empty;
+  assign take = beat_valid && (state_q == F_RUN) && core_ready && (!reading_q || ref_valid);
+  assign frame_end = take && beat.eof;
   assign rd_stop = frame_end && reading_q;
 
   // Bypass: unwritten read buffer, bad previous frame, other geometry or base,
@@ -186,8 +221,8 @@ module inu_tnr
         // The previous frame counts as bad by what is recorded when the
         // first beat of this frame arrives
         F_IDLE: begin
-          if (in_valid_i) begin
-            ctx_q <= in_i.ctx;
+          if (beat_valid) begin
+            ctx_q <= beat.ctx;
             prev_bad_q <= prev_bad_now;
             state_q <= F_WAIT;
           end
@@ -442,14 +477,14 @@ module inu_tnr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (take),
-      .in_pix_i   (in_i.pix),
+      .in_pix_i   (beat.pix),
       .in_ref_i   (ref_code),
       .in_filt_i  (reading_q && !ref_err),
       .in_write_i (tnr_en_q),
-      .in_sof_i   (in_i.sof),
-      .in_eol_i   (in_i.eol),
-      .in_eof_i   (in_i.eof),
-      .in_ctx_i   (in_i.ctx),
+      .in_sof_i   (beat.sof),
+      .in_eol_i   (beat.eol),
+      .in_eof_i   (beat.eof),
+      .in_ctx_i   (beat.ctx),
       .ready_o    (core_ready),
       .busy_o     (core_busy),
       .rd_g_i     (rd_g_q),
@@ -522,7 +557,7 @@ module inu_tnr
       first_q <= 1'b0;
     end else begin
       if (take) begin
-        col_q <= in_i.eol ? '0 : col_q + 1'b1;
+        col_q <= beat.eol ? '0 : col_q + 1'b1;
       end
       if (state_q == F_SETUP3) begin
         first_q <= 1'b1;
@@ -535,9 +570,10 @@ module inu_tnr
 
   // ASSERTIONS
   `INU_ASSERT_HOLD(in_hold, in_valid_i, in_ready_o, in_i)
-  `INU_ASSERT(frame_starts_with_sof, (take && first_q) |-> in_i.sof)
-  `INU_ASSERT(line_has_width, take |-> (in_i.eol == (col_q == pairs_q - 1'b1)))
-  `INU_ASSERT(eof_ends_line, take && in_i.eof |-> in_i.eol)
+  `INU_ASSERT(in_ready_needs_room, in_ready_o |-> (in_level < 2'd2))
+  `INU_ASSERT(frame_starts_with_sof, (take && first_q) |-> beat.sof)
+  `INU_ASSERT(line_has_width, take |-> (beat.eol == (col_q == pairs_q - 1'b1)))
+  `INU_ASSERT(eof_ends_line, take && beat.eof |-> beat.eol)
 `ifndef SYNTHESIS
   // Reads of a frame stay inside its read buffer, which is not the buffer it writes
   logic [BurstAddrW-1:0] rd_span;
