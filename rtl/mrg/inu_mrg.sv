@@ -63,8 +63,30 @@ module inu_mrg
   end
 
   // STAGE 1: INPUT REGISTER
+  // The merge settings of the beat's context are taken with the beat, so no
+  // multiply in stages 2 to 4 starts at the settings port.
+  typedef struct packed {
+    logic [12:0] ratio;
+    logic [LinW-1:0] knee;
+    logic [15:0] noise_a_l;
+    logic [15:0] noise_a_s;
+    logic [15:0] noise_b_l;
+    logic [15:0] noise_b_s;
+    logic [3:0] knee_log2;
+    logic [17:0] ratio_sq;
+  } metric_cfg_t;
+
   logic valid1_q;
   inu_lin_beat_t in1_q;
+  logic [CtxW-1:0] ctx_in;
+  metric_cfg_t cfg1_q;
+  logic [15:0] noise_b_l2_q;
+  logic [15:0] noise_b_s2_q;
+  logic [3:0] knee_log2_2_q;
+  logic [17:0] ratio_sq2_q;
+  logic [17:0] ratio_sq3_q;
+
+  assign ctx_in = ctx_index(lin_i.ctx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,6 +99,21 @@ module inu_mrg
   always_ff @(posedge clk_i) begin
     if (advance) begin
       in1_q <= lin_i;
+      cfg1_q <= '{
+          ratio: ctx_cfg_i[ctx_in].ratio,
+          knee: ctx_cfg_i[ctx_in].knee,
+          noise_a_l: ctx_cfg_i[ctx_in].noise_a_l,
+          noise_a_s: ctx_cfg_i[ctx_in].noise_a_s,
+          noise_b_l: ctx_cfg_i[ctx_in].noise_b_l,
+          noise_b_s: ctx_cfg_i[ctx_in].noise_b_s,
+          knee_log2: ctx_cfg_i[ctx_in].knee_log2,
+          ratio_sq: ctx_cfg_i[ctx_in].ratio_sq
+      };
+      noise_b_l2_q <= cfg1_q.noise_b_l;
+      noise_b_s2_q <= cfg1_q.noise_b_s;
+      knee_log2_2_q <= cfg1_q.knee_log2;
+      ratio_sq2_q <= cfg1_q.ratio_sq;
+      ratio_sq3_q <= ratio_sq2_q;
     end
   end
 
@@ -102,14 +139,8 @@ module inu_mrg
   end
 
   // SETTINGS PER STAGE
-  logic [CtxW-1:0] ctx1;
-  logic [CtxW-1:0] ctx2;
-  logic [CtxW-1:0] ctx3;
   logic [CtxW-1:0] ctx11;
 
-  assign ctx1  = ctx_index(in1_q.ctx);
-  assign ctx2  = ctx_index(flags_met_q[0].ctx);
-  assign ctx3  = ctx_index(flags_met_q[1].ctx);
   assign ctx11 = ctx_index(flags_met_q[MetricLat-1].ctx);
 
   // STAGES 2 TO 11: PER-PIXEL METRIC
@@ -126,14 +157,14 @@ module inu_mrg
         .s_i        (in1_q.sht[j]),
         .clip_i     (in1_q.lclip[j]),
         .absent_i   (in1_q.absent),
-        .ratio_i    (ctx_cfg_i[ctx1].ratio),
-        .knee_i     (ctx_cfg_i[ctx1].knee),
-        .a_l_i      (ctx_cfg_i[ctx1].noise_a_l),
-        .a_s_i      (ctx_cfg_i[ctx1].noise_a_s),
-        .b_l_i      (ctx_cfg_i[ctx2].noise_b_l),
-        .b_s_i      (ctx_cfg_i[ctx2].noise_b_s),
-        .knee_log2_i(ctx_cfg_i[ctx2].knee_log2),
-        .ratio_sq_i (ctx_cfg_i[ctx3].ratio_sq),
+        .ratio_i    (cfg1_q.ratio),
+        .knee_i     (cfg1_q.knee),
+        .a_l_i      (cfg1_q.noise_a_l),
+        .a_s_i      (cfg1_q.noise_a_s),
+        .b_l_i      (noise_b_l2_q),
+        .b_s_i      (noise_b_s2_q),
+        .knee_log2_i(knee_log2_2_q),
+        .ratio_sq_i (ratio_sq3_q),
         .l_o        (l11[j]),
         .ss_o       (ss11[j]),
         .ws_o       (ws11[j]),
