@@ -54,8 +54,9 @@ module inu_stg_join
   inu_pair_beat_t held_beat_q;
   logic [BeatW-1:0] last_sht_q;
 
-  logic out_valid_q;
-  inu_pair_beat_t out_q;
+  logic out_full;
+  logic out_empty;
+  logic [1:0] out_level;
   logic out_free;
 
   logic h_sof;
@@ -65,7 +66,7 @@ module inu_stg_join
 
   assign {h_sof, h_sol, h_pix} = sht_i;
   assign h_mark = h_sof || h_sol;
-  assign out_free = !out_valid_q || pair_ready_i;
+  assign out_free = !out_full;
 
   // Only the geometry of the frame is used here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -189,7 +190,6 @@ module inu_stg_join
       absent_q <= 1'b0;
       first_q <= 1'b0;
       held_q <= 1'b0;
-      out_valid_q <= 1'b0;
     end else begin
       if (start) begin
         frame_q <= 1'b1;
@@ -226,9 +226,6 @@ module inu_stg_join
         frame_q <= 1'b0;
         held_q  <= 1'b0;
       end
-      if (out_free) begin
-        out_valid_q <= emit;
-      end
     end
   end
 
@@ -239,13 +236,27 @@ module inu_stg_join
     if (hold) begin
       held_beat_q <= beat;
     end
-    if (emit) begin
-      out_q <= beat;
-    end
   end
 
-  assign pair_valid_o = out_valid_q;
-  assign pair_o = out_q;
+  // OUTPUT FIFO
+  // Two entries keep the beat decision off pair_ready_i, so the frame end
+  // reaches the ring writer's ready through flops only.
+  inu_fifo #(
+      .WIDTH($bits(inu_pair_beat_t)),
+      .DEPTH(2)
+  ) u_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (emit),
+      .data_i (beat),
+      .full_o (out_full),
+      .pop_i  (pair_valid_o && pair_ready_i),
+      .data_o (pair_o),
+      .empty_o(out_empty),
+      .level_o(out_level)
+  );
+
+  assign pair_valid_o = !out_empty;
 
   // ASSERTIONS
   `INU_ASSERT_HOLD(pair_hold, pair_valid_o, pair_ready_i, pair_o)
@@ -255,5 +266,6 @@ module inu_stg_join
   `INU_ASSERT(desc_pop_valid, !(desc_pop_o && !desc_valid_i))
   `INU_ASSERT(col_in_line, !frame_q || (col_q <= beats_q))
   `INU_ASSERT_KNOWN(pair_valid_known, pair_valid_o)
+  `INU_ASSERT(emit_needs_room, emit |-> (out_level < 2'd2))
 
 endmodule
