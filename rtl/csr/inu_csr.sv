@@ -29,6 +29,7 @@ module inu_csr
     input  logic                               ctx_alloc_i,
     output logic                               ctx_alloc_ok_o,
     output logic         [ CtxW-1:0]           ctx_alloc_idx_o,
+    output logic         [      6:0]           ctx_stagger_o,    // stagger that a grant commits
     input  logic                               ctx_drop_i,
     input  logic         [ CtxW-1:0]           ctx_drop_idx_i,
     input  logic         [HoldN-1:0]           hold_rel_i,
@@ -207,6 +208,7 @@ module inu_csr
   logic [ErrN-1:0][1:0] err_rise;
 
   assign write_en = access && pwrite_i && pready_q;
+  assign ctx_stagger_o = fresh_cfg.stagger;
 
   inu_csr_cfg #(
       .MAX_WIDTH(MAX_WIDTH),

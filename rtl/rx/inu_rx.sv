@@ -22,6 +22,7 @@ module inu_rx
     output logic                    ctx_alloc_o,
     input  logic                    ctx_alloc_ok_i,
     input  logic         [CtxW-1:0] ctx_alloc_idx_i,
+    input  logic         [     6:0] ctx_stagger_i,
     output logic                    ctx_drop_o,
     output logic         [CtxW-1:0] ctx_drop_idx_o,
 
@@ -64,6 +65,7 @@ module inu_rx
       .ctx_alloc_o    (ctx_alloc_o),
       .ctx_alloc_ok_i (ctx_alloc_ok_i),
       .ctx_alloc_idx_i(ctx_alloc_idx_i),
+      .ctx_stagger_i  (ctx_stagger_i),
       .ctx_drop_o     (ctx_drop_o),
       .ctx_drop_idx_o (ctx_drop_idx_o),
       .lng_valid_o    (lng_valid_o),

@@ -24,6 +24,7 @@ module inu_rx_ingress
     output logic                    ctx_alloc_o,
     input  logic                    ctx_alloc_ok_i,
     input  logic         [CtxW-1:0] ctx_alloc_idx_i,
+    input  logic         [     6:0] ctx_stagger_i,    // stagger that a grant commits
     output logic                    ctx_drop_o,
     output logic         [CtxW-1:0] ctx_drop_idx_o,
 
@@ -196,7 +197,9 @@ module inu_rx_ingress
   logic closed_q, closed_d;  // close sent or pending
   lng_evt_e pend_q, pend_d;
   logic tracked_now;
-  logic [6:0] stagger;
+  // The stagger of the tracked long frame is kept from its grant, so a short
+  // start of frame pairs without reading the settings port.
+  logic [6:0] stagger_q;
   logic [RowW-1:0] stagger_lo;
   logic [RowW-1:0] stagger_hi;
   logic [RowW-1:0] stagger_release;
@@ -212,10 +215,9 @@ module inu_rx_ingress
 
   always_comb begin
     tracked_now = tracked_q && !lng_lost;
-    stagger = ctx_cfg_i[lng_ctx].stagger;
-    stagger_lo = RowW'(stagger);
-    stagger_hi = RowW'(stagger) + RowW'(2);
-    stagger_release = RowW'(stagger) + RowW'(3);
+    stagger_lo = RowW'(stagger_q);
+    stagger_hi = RowW'(stagger_q) + RowW'(2);
+    stagger_release = RowW'(stagger_q) + RowW'(3);
     qualify = tracked_now && !paired_q && (lng_lines >= stagger_lo) && (lng_lines <= stagger_hi);
 
     // context requests, granted in the same cycle
@@ -279,6 +281,7 @@ module inu_rx_ingress
       nocontext_q <= 1'b0;
       drop_q      <= 1'b0;
       drop_idx_q  <= '0;
+      stagger_q   <= '0;
     end else begin
       tracked_q   <= tracked_d;
       paired_q    <= paired_d;
@@ -288,6 +291,9 @@ module inu_rx_ingress
       nocontext_q <= ctx_alloc_o && !ctx_alloc_ok_i;
       drop_q      <= drop_d;
       drop_idx_q  <= lng_ctx;
+      if (lng_start) begin
+        stagger_q <= ctx_stagger_i;
+      end
     end
   end
 

@@ -91,6 +91,7 @@ module inu_top
   logic ctx_alloc;
   logic ctx_alloc_ok;
   logic [CtxW-1:0] ctx_alloc_idx;
+  logic [6:0] ctx_stagger;
   logic ctx_drop;
   logic [CtxW-1:0] ctx_drop_idx;
   logic [HoldN-1:0] hold_rel;
@@ -169,6 +170,7 @@ module inu_top
       .ctx_alloc_o    (ctx_alloc),
       .ctx_alloc_ok_i (ctx_alloc_ok),
       .ctx_alloc_idx_i(ctx_alloc_idx),
+      .ctx_stagger_i  (ctx_stagger),
       .ctx_drop_o     (ctx_drop),
       .ctx_drop_idx_o (ctx_drop_idx),
       .lng_valid_o    (lng_valid),
@@ -375,6 +377,7 @@ module inu_top
       .ctx_alloc_i      (ctx_alloc),
       .ctx_alloc_ok_o   (ctx_alloc_ok),
       .ctx_alloc_idx_o  (ctx_alloc_idx),
+      .ctx_stagger_o    (ctx_stagger),
       .ctx_drop_i       (ctx_drop),
       .ctx_drop_idx_i   (ctx_drop_idx),
       .hold_rel_i       (hold_rel),

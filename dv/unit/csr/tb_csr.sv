@@ -49,6 +49,7 @@ module tb_csr;
   logic ctx_alloc = 0;
   logic ctx_alloc_ok;
   logic [CtxW-1:0] ctx_alloc_idx;
+  logic [6:0] ctx_stagger;
   logic ctx_drop = 0;
   logic [CtxW-1:0] ctx_drop_idx = '0;
   logic [HoldN-1:0] hold_rel = '0;
@@ -92,6 +93,7 @@ module tb_csr;
       .ctx_alloc_i      (ctx_alloc),
       .ctx_alloc_ok_o   (ctx_alloc_ok),
       .ctx_alloc_idx_o  (ctx_alloc_idx),
+      .ctx_stagger_o    (ctx_stagger),
       .ctx_drop_i       (ctx_drop),
       .ctx_drop_idx_i   (ctx_drop_idx),
       .hold_rel_i       (hold_rel),

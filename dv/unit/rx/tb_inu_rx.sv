@@ -78,6 +78,7 @@ module tb_inu_rx;
       .ctx_alloc_o    (ctx_alloc),
       .ctx_alloc_ok_i (ctx_alloc_ok),
       .ctx_alloc_idx_i(ctx_alloc_idx),
+      .ctx_stagger_i  (commit_cfg.stagger),
       .ctx_drop_o     (ctx_drop),
       .ctx_drop_idx_o (ctx_drop_idx),
       .lng_valid_o    (lng_valid),
