@@ -80,6 +80,31 @@ module inu_mem
   assign m_axi_rready_o = open_q;
   assign m_axi_bready_o = open_q;
 
+  // REGISTERED VIEW OF THE REQUESTS
+  // A client holds its request until ready, so a request that was up and not
+  // granted in the last cycle is still at the port with the same payload. The
+  // arbiter picks among those copies, which keeps the slack compares off the
+  // request ports, and a request can be granted from its second cycle.
+  logic [1:0] rd_seen_q;
+  inu_mem_req_t [1:0] rd_req_q;
+  logic [1:0] wr_seen_q;
+  inu_mem_req_t [1:0] wr_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_seen_q <= '0;
+      wr_seen_q <= '0;
+    end else begin
+      rd_seen_q <= rd_req_valid_i & ~rd_req_ready_o;
+      wr_seen_q <= wr_req_valid_i & ~wr_req_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_req_q <= rd_req_i;
+    wr_req_q <= wr_req_i;
+  end
+
   // RING WRITE URGENCY
   // The ring writer feeds on the input stream, which cannot be stalled, so a full write
   // buffer loses data while every other stream only waits. While a ring burst waits for its
@@ -102,8 +127,8 @@ module inu_mem
     end
   end
 
-  assign ring_urgent = (32'(ring_backlog_q) >= UrgentBursts) || (wr_req_valid_i[STREAM_RING] &&
-      (32'(wr_req_i[STREAM_RING].slack) < UrgentSlack));
+  assign ring_urgent = (32'(ring_backlog_q) >= UrgentBursts) || (wr_seen_q[STREAM_RING] &&
+      (32'(wr_req_q[STREAM_RING].slack) < UrgentSlack));
 
   // LEAST-SLACK PICK WITH ROUND-ROBIN TIES
   function automatic logic pick_second(input logic [1:0] valid, input inu_mem_req_t [1:0] req,
@@ -141,8 +166,8 @@ module inu_mem
   // The burst in the AR register already counts as outstanding.
   assign ar_room = (rd_out_q < OutW'(MaxReadOut));
   // The ID of the last accepted burst names the last grant for the round-robin tie.
-  assign ar_pick = pick_second(rd_req_valid_i, rd_req_i, ar_id_q);
-  assign ar_take = open_q && ar_free && ar_room && !ring_urgent && (rd_req_valid_i != '0);
+  assign ar_pick = pick_second(rd_seen_q, rd_req_q, ar_id_q);
+  assign ar_take = open_q && ar_free && ar_room && !ring_urgent && (rd_seen_q != '0);
 
   always_comb begin
     rd_req_ready_o = '0;
@@ -160,7 +185,7 @@ module inu_mem
       if (ar_take) begin
         ar_valid_q <= 1'b1;
         ar_id_q <= ar_pick;
-        ar_burst_q <= rd_req_i[ar_pick].burst;
+        ar_burst_q <= rd_req_q[ar_pick].burst;
       end else if (ar_fire) begin
         ar_valid_q <= 1'b0;
       end
@@ -228,11 +253,11 @@ module inu_mem
   logic [$clog2(OrderDepth+1)-1:0] order_level;
 
   assign aw_fire = aw_valid_q && m_axi_awready_i;
-  assign aw_pick = ring_urgent ? STREAM_RING : pick_second(wr_req_valid_i, wr_req_i, aw_id_q);
+  assign aw_pick = ring_urgent ? STREAM_RING : pick_second(wr_seen_q, wr_req_q, aw_id_q);
   // The order queue must have room for the burst in the AW register and the new one.
   assign aw_take = open_q && (!aw_valid_q || m_axi_awready_i) &&
       (32'(order_level) + 32'(aw_valid_q) < OrderDepth) &&
-      (ring_urgent ? wr_req_valid_i[STREAM_RING] : (wr_req_valid_i != '0));
+      (ring_urgent ? wr_seen_q[STREAM_RING] : (wr_seen_q != '0));
 
   always_comb begin
     wr_req_ready_o = '0;
@@ -250,7 +275,7 @@ module inu_mem
       if (aw_take) begin
         aw_valid_q <= 1'b1;
         aw_id_q <= aw_pick;
-        aw_burst_q <= wr_req_i[aw_pick].burst;
+        aw_burst_q <= wr_req_q[aw_pick].burst;
       end else if (aw_fire) begin
         aw_valid_q <= 1'b0;
       end
@@ -371,6 +396,12 @@ module inu_mem
   `INU_ASSERT(known_bid, m_axi_bvalid_i |-> m_axi_bid_i < 2)
   `INU_ASSERT(order_bounded, 32'(order_level) <= OrderDepth)
   `INU_ASSERT(ring_backlog_bounded, 32'(ring_backlog_q) <= OrderDepth + 1)
+  for (genvar st = 0; st < 2; st++) begin : g_held
+    `INU_ASSERT(rd_request_held,
+                rd_seen_q[st] |-> (rd_req_valid_i[st] && (rd_req_i[st] == rd_req_q[st])))
+    `INU_ASSERT(wr_request_held,
+                wr_seen_q[st] |-> (wr_req_valid_i[st] && (wr_req_i[st] == wr_req_q[st])))
+  end
   `INU_ASSERT(single_grant, $onehot0(rd_req_ready_o) && $onehot0(wr_req_ready_o))
 
 endmodule
