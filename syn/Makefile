@@ -24,11 +24,19 @@ synth: check-flow
 	LIBS="$$($(call ORFS,inu_top) print-LIB_FILES | sed -n 's/^LIB_FILES *[:=] *//p')" \
 	  NETLIST=$(RESULTS)/1_2_yosys.v SDC=$(ROOT)/syn/constraint.sdc \
 	  sta -no_init -exit $(ROOT)/syn/sta.tcl | tee $(WORK)/sta.log
-	python3 $(ROOT)/syn/report.py $(REPORTS)/synth_stat.txt $(WORK)/sta.log
+	python3 $(ROOT)/syn/report.py synth $(REPORTS)/synth_stat.txt $(WORK)/sta.log
 
-# One unit as its own top to a routed layout
-pnr: check-flow
-	@case " $(UNITS) " in *" $(UNIT) "*) ;; *) echo "UNIT must be one of: $(UNITS)"; exit 1;; esac
+# Each unit as its own top to a routed layout, then the timing of both corners; all eight
+# units without UNIT
+PNR_UNITS := $(if $(filter-out inu_top,$(UNIT)),$(UNIT),$(UNITS))
+NUM_CORES ?= $(shell nproc)
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 $(ROOT)/syn/report.py pnr $(WORK) $(PNR_UNITS)
+
+pnr-%: check-flow
+	@case " $(UNITS) " in *" $* "*) ;; *) echo "UNIT must be one of: $(UNITS)"; exit 1;; esac
 	mkdir -p $(WORK)
-	$(call ORFS,$(UNIT)) NUM_CORES=$$(nproc) route
-	$(call ORFS,$(UNIT)) NUM_CORES=$$(nproc) finish
+	$(call ORFS,$*) NUM_CORES=$(NUM_CORES) route
+	$(call ORFS,$*) NUM_CORES=$(NUM_CORES) finish
+	$(call ORFS,$*) RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_sta run

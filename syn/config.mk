@@ -12,6 +12,10 @@ export VERILOG_DEFINES = -D INU_ASAP7_MACROS
 export SDC_FILE = $(REPO_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+# The whole top keeps its eight units apart, so make synth can report area per unit
+ifeq ($(UNIT),inu_top)
+export SYNTH_KEEP_MODULES = $(foreach u,rx stg mem mrg tnr snr stat csr,inu_$(u)$$inu_top.u_$(u))
+endif
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
