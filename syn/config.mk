@@ -34,4 +34,7 @@ export ADDITIONAL_LIBS = $(foreach m,$(FAKE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
+# Hold is repaired before detailed routing on estimated wires; the margin keeps the routed
+# result clear of the small residue that real wires bring at the fast corner.
+export HOLD_SLACK_MARGIN = 10
 export PLACE_DENSITY = 0.55
