@@ -6,6 +6,13 @@ foreach corner $::env(CORNERS) {
   read_spef -corner $corner $::env(RESULTS_DIR)/6_final.spef
 }
 
+# BUILD, reduced where config.mk sets top parameters for the unit
+if { [env_var_exists_and_non_empty VERILOG_TOP_PARAMS] } {
+  puts "pnr build: reduced ([join $::env(VERILOG_TOP_PARAMS)])"
+} else {
+  puts "pnr build: full"
+}
+
 # CELLS AND AREA
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]

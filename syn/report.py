@@ -254,6 +254,7 @@ def pnr_unit(work, unit):
     sta = read(os.path.join(logs, "6_sta.log"))
     if re.search(r"^\s*(?:Error|\[ERROR)", sta, re.M):
         fail(f"{unit}: the corner timing run reported an error")
+    (row["build"],) = figure(r"^pnr build: (full|reduced \(.*\))$", sta, "build", unit)
     std, macros = figure(r"^pnr cells: (\d+) standard, (\d+) macros$", sta, "cell count", unit)
     row["cells"], row["macros"] = int(std), int(macros)
     area = figure(r"^pnr area \(um2\): standard ([\d.]+), macros ([\d.]+), core ([\d.]+)$", sta,
@@ -285,7 +286,7 @@ def pnr(work, units):
         print(f"{row['unit']:<9} {row['cells']:>7} {row['macros']:>6} {row['std_area']:>9.1f} "
               f"{row['macro_area']:>10.1f} {row['util']:>5.1f} {slacks} {row['routed']:>7} "
               f"{row['unrouted']:>8} {row['drc']:>4} {row['hours']:>5.2f} {row['peak_gb']:>7.1f} "
-              f"{'met' if row['met'] else 'MISSED'}")
+              f"{'met' if row['met'] else 'MISSED':<7} {row['build']}")
     print("slack columns: worst/total negative in ps")
     return 0 if all(row["met"] for row in rows) else 1
 
