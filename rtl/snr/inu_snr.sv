@@ -498,12 +498,35 @@ module inu_snr
     end
   end
 
+  // The flags drive TLAST and TUSER at the ports, so they are reset and load only with a beat.
+  // The pixels reload on every free cycle, which keeps the output mux off the load enable.
+  logic main_load;
+  inu_pix_beat_t main_next;
+  inu_pix_beat_t main_flags_q;
+  logic [1:0][PixW-1:0] main_pix_q;
+
+  assign main_load = (!main_valid_q || pop) && (skid_valid_q || push);
+  assign main_next = skid_valid_q ? skid_q : push_beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_flags_q <= '0;
+    end else if (main_load) begin
+      main_flags_q <= main_next;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!main_valid_q || pop) begin
-      main_q <= skid_valid_q ? skid_q : push_beat;
+      main_pix_q <= main_next.pix;
     end else if (push) begin
       skid_q <= push_beat;
     end
+  end
+
+  always_comb begin
+    main_q     = main_flags_q;
+    main_q.pix = main_pix_q;
   end
 
   assign out_valid_o = main_valid_q;
