@@ -98,11 +98,7 @@ module tb_top
   logic        irq;
 
   // DESIGN UNDER TEST
-`ifdef INU_TB_SELFTEST
-  inu_tb_selftest_dut #(
-`else
   inu_top #(
-`endif
       .MAX_WIDTH  (MAX_WIDTH),
       .IN_BITS    (IN_BITS),
       .MAX_STAGGER(MAX_STAGGER)
