@@ -32,11 +32,13 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	scripts/elab.sh $(TOP) "$(call params,$*)" $(BUILD)/elab/$*.log
 
+# One instrumented run gives the test verdicts and the coverage. coverage reports on the
+# last full run of test when it ran on the same tree, and runs the tests itself otherwise.
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS)
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
 
 coverage:
-	python3 scripts/run_tests.py --jobs $(JOBS) --coverage
+	python3 scripts/run_tests.py --jobs $(JOBS) --report --reuse
 
 formal:
 	$(MAKE) -C formal

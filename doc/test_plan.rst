@@ -89,7 +89,7 @@ Cover points come from two places. The case generator records which points the m
 Code coverage
 -------------
 
-``make coverage`` builds every testbench with Verilator coverage, merges the data of all runs, and reports line and branch coverage of ``rtl/`` per unit and in total, read from the merged coverage file. The target is 90% of lines and of branches. A point can be excluded only by a line in ``dv/coverage_waivers.txt`` (file, line range, reason), and the report lists every waiver and any waiver that no longer matches a point.
+``make test`` builds every testbench with Verilator line and user coverage and with assertions on, so one run gives both the verdicts and the coverage. ``make coverage`` merges the data of all runs and reports line and branch coverage of ``rtl/`` per unit and in total, read from the merged coverage file. It takes the verdicts and data of the last full ``make test`` when that run was made on the same sources, testbenches, cases and scripts (``build/tb/results.json`` holds a hash of them), and otherwise runs the tests itself first. The target is 90% of lines and of branches. A point can be excluded only by a line in ``dv/coverage_waivers.txt`` (file, line range, reason), and the report lists every waiver and any waiver that no longer matches a point.
 
 Reset
 -----

@@ -14,8 +14,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-safety: smtbmc yices
-progress: smtbmc yices
+safety: abc bmc3
+progress: abc bmc3
 cover: smtbmc yices
 
 [script]

@@ -234,10 +234,12 @@ def run_one(row):
         lines[num - 1] = indent + row["new"] + (" " + sep + comment if sep else "")
     open(path, "w").write("\n".join(lines))
     row["at"] = num
+    # The copy shares the object cache of the tree, so unchanged C++ files are not compiled again.
+    env = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
     try:
-        p = subprocess.run([sys.executable, "scripts/run_tests.py", "--filter", row["test"],
+        p = subprocess.run([sys.executable, "scripts/run_tests.py", "--test", row["test"],
                             "--jobs", "1"], cwd=out, capture_output=True, text=True,
-                           timeout=TIMEOUT)
+                           timeout=TIMEOUT, env=env)
     except subprocess.TimeoutExpired:
         return row, "timeout (not a kill)"
     text = p.stdout + p.stderr
@@ -281,9 +283,13 @@ def run(units, jobs):
     start = time.time()
     passed = failed = 0
     waived = sum(1 for v in verdicts.values() if v["verdict"] == "waived")
+
+    def run_and_judge(row):
+        row, result = run_one(row)
+        return (row,) + judge(row, result, verdicts)
+
     with cf.ThreadPoolExecutor(max_workers=jobs) as ex:
-        for row, result in ex.map(run_one, rows):
-            ok, text = judge(row, result, verdicts)
+        for row, ok, text in ex.map(run_and_judge, rows):
             passed, failed = passed + ok, failed + (not ok)
             where = f"{row['file']}:{row.get('at', row['line'])}"
             print(f"{'PASS' if ok else 'FAIL'} mutant {row['id']} {row['unit']} {where} "
@@ -300,7 +306,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("action", choices=["draw", "run", "list"])
     ap.add_argument("--units", default=",".join(UNITS))
-    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    ap.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = ap.parse_args()
     units = [u for u in args.units.split(",") if u]
     if args.action == "draw":

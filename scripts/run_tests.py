@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import glob
+import hashlib
 import json
 import os
 import re
@@ -21,6 +22,14 @@ MODEL = os.path.join(ROOT, "dv", "model")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_issues.txt")
 DEFAULTS = {"MAX_WIDTH": 3840, "IN_BITS": 12, "MAX_STAGGER": 64}
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal"]
+# Line coverage gives the line and branch points, user coverage the cover statements. Toggle and
+# expression coverage are left out because the report reads neither and they triple the build.
+COVERAGE = ["--coverage-line", "--coverage-user"]
+# Unit testbenches run for seconds, so their C++ is compiled without optimization, which
+# takes a fraction of the build time. Loops unroll only up to 16 iterations, because the
+# unroller otherwise spends minutes on the loops of the inu_stg testbench's memory model.
+UNIT_OPTIONS = ["-CFLAGS", "-O0", "--unroll-count", "16"]
+RESULTS = "results.json"  # verdicts of the last full run, for the coverage report
 # Top-level runs start from a random state: every variable without an initializer and every
 # X assignment gets its own random value, and the run seeds that randomization.
 TOP_RANDOM_BUILD = ["--x-initial", "unique", "--x-assign", "unique"]
@@ -50,6 +59,27 @@ def run(cmd, cwd, log, timeout, env=None):
     with open(log, "a") as f:
         f.write(f"$ {' '.join(cmd)}   (in {cwd}, {time.time() - start:.1f} s)\n{text}\n")
     return code, text
+
+
+def cores():
+    """CPUs this process may run on, which taskset and CI containers can limit."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
+
+
+def build_env():
+    """Environment of a Verilator build. Where ccache is installed it keeps the objects of
+    unchanged C++ files, such as the Verilator runtime, across builds and mutant copies. Paths
+    are taken relative to the tree so that copies of it hit the same entries."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+        env["CCACHE_BASEDIR"] = ROOT
+        env.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    return env
 
 
 def first_error(text):
@@ -100,10 +130,10 @@ def build_top(params, coverage, threads, timeout):
                                           "-o", "Vtb_top"]
     cmd += [f"-G{k}={v}" for k, v in params.items()]
     if coverage:
-        cmd += ["--coverage"]
+        cmd += COVERAGE
     cmd += rtl_sources() + ["-f", "dv/tb/tb.f"]
     start = time.time()
-    code, text = run(cmd, ROOT, log, timeout)
+    code, text = run(cmd, ROOT, log, timeout, build_env())
     binary = os.path.join(mdir, "Vtb_top")
     ok = code == 0 and os.path.exists(binary)
     reason = "" if ok else ("build timed out" if code is None else "build error: " + first_error(text))
@@ -198,11 +228,11 @@ def unit_benches(unit):
     return benches
 
 
-def run_unit(unit, name, top, flist, coverage, timeout):
+def run_unit(unit, name, top, flist, coverage, threads, timeout):
     start = time.time()
     src = os.path.join(UNITS, unit)
     rel = os.path.relpath(src, ROOT)
-    out = os.path.join(BUILD, "unit", name[len("unit/"):].replace("/", "_"))
+    out = os.path.dirname(coverage_file(name))
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
     log = os.path.join(out, "run.log")
@@ -221,9 +251,10 @@ def run_unit(unit, name, top, flist, coverage, timeout):
         if code != 0:
             return fail("pre.py " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
     # file lists name their files from the top of the work tree
-    cmd = VERILATOR + ["-j", "2", "-f", f"{rel}/{flist}", f"{rel}/{top}.sv", "--top-module", top,
-                       "--Mdir", out, "-o", f"V{top}"] + (["--coverage"] if coverage else [])
-    code, text = run(cmd, ROOT, log, timeout)
+    cmd = VERILATOR + UNIT_OPTIONS + ["-j", str(threads), "-f", f"{rel}/{flist}", f"{rel}/{top}.sv",
+                                     "--top-module", top, "--Mdir", out, "-o", f"V{top}"]
+    cmd += COVERAGE if coverage else []
+    code, text = run(cmd, ROOT, log, timeout, build_env())
     binary = os.path.join(out, f"V{top}")
     if code != 0 or not os.path.exists(binary):
         return fail("build " + ("timed out" if code is None else f"error: {first_error(text)}"))
@@ -268,7 +299,9 @@ def load_known():
     return known
 
 
-def selected(name, pattern):
+def selected(name, pattern, exact=()):
+    if exact:
+        return name in exact
     if not pattern:
         return True
     if any(ch in pattern for ch in "*?["):
@@ -276,27 +309,45 @@ def selected(name, pattern):
     return pattern in name
 
 
-def main():
-    ap = argparse.ArgumentParser(description=__doc__)
-    ap.add_argument("--filter", default="", help="substring or glob of test names")
-    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    ap.add_argument("--coverage", action="store_true", help="build with coverage and merge the results")
-    ap.add_argument("--timeout", type=int, default=1800, help="seconds for one build or one run")
-    ap.add_argument("--build-dir", default="", help="build folder instead of build/tb")
-    args = ap.parse_args()
-    global BUILD
-    if args.build_dir:
-        BUILD = os.path.abspath(args.build_dir)
-    jobs = max(1, args.jobs)
-    os.makedirs(BUILD, exist_ok=True)
+def fingerprint(args):
+    """Hash of everything a run depends on: sources, testbenches, cases, scripts and options."""
+    digest = hashlib.sha256(f"coverage={args.coverage}".encode())
+    for part in ("rtl", "dv", "sw", "scripts"):
+        for path in sorted(glob.glob(os.path.join(ROOT, part, "**", "*"), recursive=True)):
+            if os.path.isfile(path) and "__pycache__" not in path:
+                digest.update(os.path.relpath(path, ROOT).encode() + b"\0")
+                with open(path, "rb") as f:
+                    digest.update(f.read())
+    return digest.hexdigest()
+
+
+def save_results(results, key):
+    with open(os.path.join(BUILD, RESULTS), "w") as f:
+        json.dump({"fingerprint": key, "results": [vars(r) for r in results]}, f, indent=1)
+
+
+def load_results(key):
+    """Results of the last full run when it ran on exactly this tree, else None."""
+    try:
+        with open(os.path.join(BUILD, RESULTS)) as f:
+            saved = json.load(f)
+        if saved.get("fingerprint") != key:
+            return None
+        return [Result(**r) for r in saved["results"]]
+    except (OSError, ValueError, TypeError, KeyError):
+        return None
+
+
+def run_all(args, jobs):
     results = []
-    bad_cases = []
+    if os.path.exists(os.path.join(BUILD, RESULTS)):
+        os.remove(os.path.join(BUILD, RESULTS))
 
     # top-level cases
     cases = []
     for path in sorted(glob.glob(os.path.join(CASES, "*.json"))):
         name = os.path.splitext(os.path.basename(path))[0]
-        if not selected(name, args.filter):
+        if not selected(name, args.filter, args.test):
             continue
         try:
             with open(path) as f:
@@ -305,43 +356,82 @@ def main():
                 raise ValueError("not an object")
             cases.append((name, path, case, case_params(case)))
         except (OSError, ValueError) as e:
-            bad_cases.append(Result(name, False, 0.0, f"case file not readable: {e}"))
+            results.append(Result(name, False, 0.0, f"case file not readable: {e}"))
+    for r in results:
+        report(r, {})
 
     units = []
     if os.path.isdir(UNITS):
         for u in sorted(os.listdir(UNITS)):
             if os.path.isdir(os.path.join(UNITS, u)):
-                units += [(u,) + b for b in unit_benches(u) if selected(b[0], args.filter)]
-    model_test = os.path.exists(os.path.join(MODEL, "test_model.py")) and selected("model/test_model", args.filter)
+                units += [(u,) + b for b in unit_benches(u) if selected(b[0], args.filter, args.test)]
+    model_test = (os.path.exists(os.path.join(MODEL, "test_model.py"))
+                  and selected("model/test_model", args.filter, args.test))
 
     builds = {}
     for _, _, _, params in cases:
         builds[tuple(sorted(params.items()))] = params
 
+    # Every build and run is one job of the pool, and a build compiles on one core, which keeps
+    # all cores busy without oversubscribing them. The builds of the top go first because they
+    # take longest, and each one's cases follow as soon as it is done.
+    known = load_known()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        # builds of the top first; units and the model test start beside them
-        threads = max(1, jobs // max(1, len(builds)))
-        build_futs = {key: pool.submit(build_top, p, args.coverage, threads, args.timeout)
-                      for key, p in builds.items()}
-        other = [pool.submit(run_unit, *u, args.coverage, args.timeout) for u in units]
+        pending = {pool.submit(build_top, p, args.coverage, 1, args.timeout): ("build", key)
+                   for key, p in builds.items()}
+        for u in units:
+            pending[pool.submit(run_unit, *u, args.coverage, 1, args.timeout)] = ("test", None)
         if model_test:
-            other.append(pool.submit(run_model_test, args.timeout))
-        built = {key: fut.result() for key, fut in build_futs.items()}
+            pending[pool.submit(run_model_test, args.timeout)] = ("test", None)
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for fut in done:
+                kind, key = pending.pop(fut)
+                if kind == "test":
+                    r = fut.result()
+                    results.append(r)
+                    report(r, known)
+                    continue
+                ok, binary, reason = fut.result()
+                for name, path, case, params in cases:
+                    if tuple(sorted(params.items())) == key:
+                        pending[pool.submit(run_case, name, path, case, binary if ok else None, reason,
+                                            args.coverage, args.timeout)] = ("test", None)
+    return results
 
-        case_futs = []
-        for name, path, case, params in cases:
-            ok, binary, reason = built[tuple(sorted(params.items()))]
-            case_futs.append(pool.submit(run_case, name, path, case, binary if ok else None, reason,
-                                         args.coverage, args.timeout))
-        futures = other + case_futs
-        results.extend(bad_cases)
-        for r in bad_cases:
-            report(r, {})
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__)
+    ap.add_argument("--filter", default="", help="substring or glob of test names")
+    ap.add_argument("--test", action="append", default=[], help="run this test alone (exact name, repeatable)")
+    ap.add_argument("--jobs", type=int, default=cores())
+    ap.add_argument("--coverage", action="store_true", help="build and run with coverage")
+    ap.add_argument("--report", action="store_true",
+                    help="merge the coverage of the runs and check the targets and cover points")
+    ap.add_argument("--reuse", action="store_true",
+                    help="take the verdicts and coverage of the last full run if it ran on this tree")
+    ap.add_argument("--timeout", type=int, default=1800, help="seconds for one build or one run")
+    ap.add_argument("--build-dir", default="", help="build folder instead of build/tb")
+    args = ap.parse_args()
+    args.coverage |= args.report
+    global BUILD
+    if args.build_dir:
+        BUILD = os.path.abspath(args.build_dir)
+    jobs = max(1, args.jobs)
+    os.makedirs(BUILD, exist_ok=True)
+    full = not args.filter and not args.test
+    key = fingerprint(args) if full else None
+
+    results = load_results(key) if args.reuse and full else None
+    if results is not None:
         known = load_known()
-        for fut in concurrent.futures.as_completed(futures):
-            r = fut.result()
-            results.append(r)
+        print(f"verdicts and coverage of the last run on this tree ({os.path.relpath(BUILD, ROOT)}/{RESULTS})")
+        for r in results:
             report(r, known)
+    else:
+        results = run_all(args, jobs)
+        if full:
+            save_results(results, key)
 
     known = load_known()
     passed = sum(1 for r in results if r.ok)
@@ -349,7 +439,7 @@ def main():
     failed = [r for r in results if not r.ok and r.name not in known]
 
     coverage_ok = True
-    if args.coverage:
+    if args.report:
         coverage_ok = merge_coverage(results)
 
     if not results:
@@ -359,7 +449,7 @@ def main():
     if failed:
         print("failed: " + ", ".join(r.name for r in failed))
     print(f"{passed} passed, {len(failed)} failed")
-    if args.coverage and not coverage_ok:
+    if args.report and not coverage_ok:
         print("coverage: target or cover points missed")
     sys.exit(0 if results and not failed and coverage_ok else 1)
 
@@ -416,9 +506,14 @@ def cover_points(results):
     return reached
 
 
+def coverage_file(name):
+    if name.startswith("unit/"):
+        return os.path.join(BUILD, "unit", name[len("unit/"):].replace("/", "_"), "coverage.dat")
+    return os.path.join(BUILD, "run", name, "coverage.dat")
+
+
 def merge_coverage(results):
-    files = sorted(glob.glob(os.path.join(BUILD, "run", "*", "coverage.dat"))
-                   + glob.glob(os.path.join(BUILD, "unit", "*", "coverage.dat")))
+    files = sorted(f for f in map(coverage_file, (r.name for r in results)) if os.path.exists(f))
     if not files:
         print("coverage: no coverage data written")
         return False
