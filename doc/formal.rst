@@ -3,7 +3,7 @@ Formal verification
 
 We prove the control properties that random simulation reaches least often on four units, each at a small size and with free inputs held to the unit's contract by assumptions. Every unit has a harness in ``formal/`` that instantiates it, keeps a small model beside it and states each property twice: as a one-expression assertion for SymbiYosys (under ``FORMAL``) and as concurrent SVA for Verilator. The same harness runs in a Verilator testbench with random stimulus that obeys the contract, in which the assumptions are checked as assertions, so a testbench that breaks the contract fails.
 
-``make formal`` runs every proof and cover task and three seeds of every testbench, prints one line per job, and ends with ``N passed, N failed``. An undecided proof (UNKNOWN or TIMEOUT), a failure, an elaboration error and a missing result all count as failures and make the target exit non-zero. Logs and traces are written to ``build/formal``.
+``make formal`` runs every proof and cover task and three seeds of every testbench, as many at a time as there are cores, prints one line per job, and ends with ``N passed, N failed``. An undecided proof (UNKNOWN or TIMEOUT), a failure, an elaboration error and a missing result all count as failures and make the target exit non-zero. Logs and traces are written to ``build/formal``.
 
 Results
 -------
@@ -26,19 +26,50 @@ Results
    * - ``inu_mem``
      - At most 16 read bursts are outstanding on AXI. Every grant goes to a requesting client, one per direction. W beats follow AW order (each beat carries its stream in data bit 0, and WLAST falls on beat 16). Every pop belongs to a granted burst. AR, AW and W hold valid and payload until ready. Read data and write responses are routed by ID.
      - bounded, depth 24
-     - smtbmc yices
+     - abc bmc3
    * - ``inu_mem``, AXI always ready
      - A read request waits at most 4 cycles while fewer than 16 reads are outstanding and no ring write is urgent (slack under 49 beats). A wait restarts when the other stream wins on strictly smaller slack, or an urgent ring write wins, both of which the arbitration allows without bound.
      - bounded, depth 20
-     - smtbmc yices
+     - abc bmc3
    * - ``inu_stg_queue``, 128 slots (its only size)
      - A slot is read only after the write response of its last burst and only while not marked bad. A slot is allocated again only after it was read back, skipped or released.
      - bounded, depth 40
-     - smtbmc yices
+     - abc bmc3
 
 Cover tasks show that the proofs are not vacuous: a tracked word leaving a full FIFO, all three contexts busy, 16 reads outstanding, five write bursts between AW and the last W beat, and a read and a release of the tracked ring slot.
 
 The ``inu_mem`` payload is narrowed in the harness to two address bits, seven slack bits and two data bits, because every bit of a payload takes the same path. Seven slack bits cover both sides of the ring urgency threshold.
+
+Engines
+-------
+
+The bounded proofs run on ``abc bmc3``, which checks the same number of steps as ``smtbmc`` at the same depth and was the fastest engine on every one of them. We timed the engines that sby offers on one core each. The cover tasks stay on ``smtbmc yices``, which also gives their traces, and take a few seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - smtbmc yices
+     - smtbmc bitwuzla
+     - smtbmc boolector
+     - abc bmc3
+   * - ``inu_mem`` safety, depth 24
+     - 138 s
+     - 66 s
+     - 307 s
+     - 48 s
+   * - ``inu_mem`` progress, depth 20
+     - 15 s
+     - not run
+     - not run
+     - 3 s
+   * - ``inu_stg_queue``, depth 40
+     - 73 s
+     - 146 s
+     - no result after 5 minutes
+     - 7 s
+
+The yices times of the first column are from ``make formal`` with two jobs on two cores. With the ``aw_fire`` fault of mutant row 9 in a copy of ``inu_mem``, both ``abc bmc3`` and ``smtbmc yices`` fail the safety proof at step 3 on ``w_pop_granted``. ``abc pdr`` does not converge on these harnesses (see below), so it runs only the unbounded FIFO and context proofs.
 
 What is left out
 ----------------

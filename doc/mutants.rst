@@ -1,14 +1,14 @@
 Mutants
 =======
 
-We check the unit testbenches with 30 deliberate one-line faults in the RTL. Each fault is applied to a copy of the tree and the unit testbench of its unit runs on that copy. A mutant is killed when the testbench fails, including by its own cycle watchdog. A build error, a wall-clock time-out or a missing result is no kill. The faults exist only in the copies under ``build/mutants/``, never as switches in the design.
+We check the unit testbenches with 30 deliberate one-line faults in the RTL. Each fault is applied to a copy of the tree, and the one test named in its row is built and run on that copy. A mutant is killed when the testbench fails, including by its own cycle watchdog. A build error, a wall-clock time-out or a missing result is no kill. The faults exist only in the copies under ``build/mutants/``, never as switches in the design.
 
-``make mutants`` runs ``scripts/mutants.py run``, which prints one line per row and ends with ``N passed, N failed``. A row passes when its mutant is killed, or when it survives and ``dv/mutants/verdicts.tsv`` explains it, either by an eqy proof that the script runs again on the copy or by a waiver with its reason. Any other row fails the target. At most two rows may be waived. ``--units`` picks units and ``--jobs`` sets how many rows run at once.
+``make mutants`` runs ``scripts/mutants.py run``, which prints one line per row and ends with ``N passed, N failed``. It runs as many rows at a time as there are cores. A row passes when its mutant is killed, or when it survives and ``dv/mutants/verdicts.tsv`` explains it, either by an eqy proof that the script runs again on the copy or by a waiver with its reason. Any other row fails the target. At most two rows may be waived. ``--units`` picks units and ``--jobs`` sets how many rows run at once.
 
 The table
 ---------
 
-``dv/mutants/mutants.tsv`` holds one row per fault: unit, kind (control or data), file, line, old text, new text and the test that must catch it. It was committed before the first run. Later draws only add rows, and a row leaves the table only when its line is gone or its mutant does not build.
+``dv/mutants/mutants.tsv`` holds one row per fault: unit, kind (control or data), file, line, old text, new text and the test that must catch it. The test is one name of the test runner, matched exactly: ``unit/stg`` is the ``tb_inu_stg`` testbench alone, not the other testbenches of that folder. Every row names the unit testbench of its unit. That is the cheapest test for every row, because a unit testbench builds in a fraction of the time of the top and runs in seconds, and it kills every row that is not proved equivalent or waived. For the inu_stg rows it is the full testbench, which kills rows 5 to 7 alone. The copy is built with the options of the unit builds of ``make test``, without coverage, and every copy shares one object cache (``build/ccache``) where ccache is installed. It was committed before the first run. Later draws only add rows, and a row leaves the table only when its line is gone or its mutant does not build.
 
 ``scripts/mutants.py draw`` chose the lines. For every unit it lists the RTL lines that can carry a fault, which excludes comments, declarations, directives, assertions and lines that no operator changes. The fault of a line is the first operator of a fixed list that matches it, applied once (``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, ``!`` and ``~`` dropped, ``&`` and ``|`` swapped). On a nonblocking assignment only the right-hand side is changed. A line counts as control when it names a handshake, counter, state, flag or pointer signal, and as data otherwise. ``shuf`` with a fixed random source then picks half of each unit's share from its control lines and half from its data lines. The shares are four rows for inu_rx, inu_stg, inu_mrg, inu_tnr, inu_snr and inu_csr, and three for inu_mem and inu_stat.
 
@@ -192,7 +192,7 @@ Equivalence proofs
 
 Every proof is an eqy file in ``dv/mutants/eqy/``, named after its row. It reads the module that holds the fault, from the original tree as gold and from the mutant copy as gate (``@GOLD@`` and ``@GATE@`` stand for the two tree roots). The script writes the file with both roots filled in to ``build/mutants/eqy/`` and runs it there. Only ``DONE (PASS, rc=0)`` counts. A failed, unknown or timed-out partition fails the row.
 
-- Row 2 (inu_rx_exposure). ``past_eol_q`` is read only together with ``in_line_q``, and every cycle that sets ``in_line_q`` also writes ``past_eol_q``, so its reset value never reaches an output. Because the equivalence rests on that invariant, ``past_eol_q``, ``in_line_q`` and their next-state nets are left out of the matching. One partition then holds both registers of both designs, and the sby strategy with ``abc pdr`` proves it. The other partitions are proved by the same strategy.
+- Row 2 (inu_rx_exposure). ``past_eol_q`` is read only together with ``in_line_q``, and every cycle that sets ``in_line_q`` also writes ``past_eol_q``, so its reset value never reaches an output. Because the equivalence rests on that invariant, ``past_eol_q``, ``in_line_q`` and their next-state nets are left out of the matching. One partition then holds both registers of both designs. The sat strategy (induction at depth 5) proves it and every other partition. An sby strategy with ``abc pdr`` follows as a fallback for a partition that induction cannot close, and was the only strategy of this file before. It proves every partition as well, in about half again the time.
 - Row 8 (inu_stg_queue). ``read_once_q`` exists only to feed the ``line_read_once`` assertion. The RTL is read without ``SYNTHESIS``, so the mutated register is elaborated. Yosys drops concurrent assertions on reading, the register then drives nothing, and the sat strategy finds both designs equal.
 - Row 18 (inu_snr). At ``t - y + 4`` equal to 4 both branches of the clamp give 4. The submodules of inu_snr are the same text in both designs and are black boxes, which keeps the proof to the top module. The sat strategy proves it in well under a minute.
 - Row 27 (inu_tnr). ``rd_take`` feeds only the ``reads_inside_read_buffer`` assertion. As for row 8, the assertion is dropped on reading and the sat strategy proves equality, with the submodules as black boxes.

@@ -67,3 +67,10 @@ Temporal noise is measured on static scenes, between the first output frame, whi
 ``motion_alpha`` recovers the blend factor of every filtered pixel as (y - r) / (x - r), with y the output pixel, r the previous output frame compressed and expanded again (the stored reference, with no offset) and x the merged input from the model. Pixels whose noise-free scene changed since the previous frame are moving, and their mean factor must reach a set value. On the other pixels the factor is fitted by least squares and must stay below a set value near the floor. The output and the model are measured alike.
 
 Top-level runs start from a random state. The testbench is built with ``--x-initial unique --x-assign unique`` and run with ``+verilator+rand+reset+2``, seeded from the case seed. Assertions are switched off until two clock edges have passed in the first reset, because a reset synchronizer that starts low gives its flops no reset edge.
+
+Builds and runs
+---------------
+
+``make test`` builds the top once for every set of build parameters that a case names, and every case with those parameters runs on that build. Every unit testbench found in ``dv/unit`` (a ``tb_*.sv`` file with its file list) is built and run as well, and a new case or testbench is picked up without a change to the scripts. All builds have assertions on and Verilator line and user coverage, so the same run gives the verdicts and the coverage data that ``make coverage`` reports on.
+
+The runner keeps as many jobs going as the process has cores, and each build compiles on one core. The builds of the top go first because they take longest, and the cases of a build start when it is done. The unit testbenches run for seconds, so their C++ is compiled without optimization, and their loops are unrolled only up to 16 iterations, because Verilator's unroller otherwise spends two minutes on the loops of the ``tb_inu_stg`` memory model. Where ccache is installed, every build goes through it with its cache in ``build/ccache``. The Verilator runtime and the precompiled headers are then compiled once, and the mutant copies reuse them.
