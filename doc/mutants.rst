@@ -207,4 +207,4 @@ Row 16 (``s0_valid_q`` reset to 1 in inu_snr) is waived. After reset the mutant 
 Run
 ---
 
-``python3 scripts/mutants.py run --jobs 4`` (what ``make mutants`` runs, with four jobs) ran all 30 rows in 14 minutes on a shared machine and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. The four eqy proofs take between half a minute and two minutes each and are part of that time.
+``make mutants`` ran all 30 rows in 587 s on two cores (the whole of ``.ci/run`` under ``taskset -c 0,1``, on a machine whose other cores were busy) and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. The four eqy proofs took 37 s (row 18), 57 s (row 8), 105 s (row 2) and 153 s (row 27) and are part of that time. Most of the rest is the builds of the copies, 45 to 60 s for each inu_rx row and 20 to 40 s for each inu_stg row.
