@@ -64,12 +64,12 @@ The bounded proofs run on ``abc bmc3``, which checks the same number of steps as
      - not run
      - 3 s
    * - ``inu_stg_queue``, depth 40
-     - 73 s
-     - 146 s
-     - no result after 5 minutes
-     - 7 s
+     - 58 s
+     - 146 s (earlier revision)
+     - no result after 5 minutes (earlier revision)
+     - 15 s
 
-The yices times of the first column are from ``make formal`` with two jobs on two cores. With the ``aw_fire`` fault of mutant row 9 in a copy of ``inu_mem``, both ``abc bmc3`` and ``smtbmc yices`` fail the safety proof at step 3 on ``w_pop_granted``. ``abc pdr`` does not converge on these harnesses (see below), so it runs only the unbounded FIFO and context proofs.
+The yices times of ``inu_mem`` are from ``make formal`` with two jobs on two cores. The bitwuzla and boolector runs of ``inu_stg_queue`` were made before its last RTL change, on which yices took 73 s and ``abc bmc3`` 7 s. With the ``aw_fire`` fault of mutant row 9 in a copy of ``inu_mem``, both ``abc bmc3`` and ``smtbmc yices`` fail the safety proof at step 3 on ``w_pop_granted``. ``abc pdr`` does not converge on these harnesses (see below), so it runs only the unbounded FIFO and context proofs.
 
 What is left out
 ----------------
