@@ -12,7 +12,7 @@ JOBS ?= $(shell nproc)
 BUILDS := 3840_12_64 1280_10_8 4096_14_64
 params = -GMAX_WIDTH=$(word 1,$(subst _, ,$(1))) -GIN_BITS=$(word 2,$(subst _, ,$(1))) -GMAX_STAGGER=$(word 3,$(subst _, ,$(1)))
 
-.PHONY: all lint elab test coverage formal mutants synth pnr model clean
+.PHONY: all lint elab test coverage formal mutants synth pnr gls model clean
 
 all: lint elab test
 
@@ -49,6 +49,9 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr
+
+gls:
+	$(MAKE) -C syn gls
 
 model:
 	$(MAKE) -C model

@@ -26,6 +26,11 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal"]
 TOP_RANDOM_BUILD = ["--x-initial", "unique", "--x-assign", "unique"]
 TOP_RANDOM_RUN = ["+verilator+rand+reset+2"]
 WAIVERS = os.path.join(ROOT, "dv", "coverage_waivers.txt")
+# A gate-level build takes the netlist and its cell and macro models in place of the RTL. The
+# cell models' specify blocks mean nothing without delays, and their lint warnings are not ours.
+NETLIST_BUILD = ["+define+INU_TB_NETLIST", "-Wno-SPECIFYIGN", "-Wno-lint", "-Wno-style", "-O1",
+                 "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+netlist = []  # --netlist sets it
 
 print_lock = threading.Lock()
 
@@ -77,7 +82,7 @@ def case_params(case):
 
 def param_tag(params, coverage):
     tag = f"w{params['MAX_WIDTH']}_b{params['IN_BITS']}_s{params['MAX_STAGGER']}"
-    return tag + ("_cov" if coverage else "")
+    return tag + ("_cov" if coverage else "") + ("_netlist" if netlist else "")
 
 
 def rtl_sources():
@@ -101,7 +106,17 @@ def build_top(params, coverage, threads, timeout):
     cmd += [f"-G{k}={v}" for k, v in params.items()]
     if coverage:
         cmd += ["--coverage"]
-    cmd += rtl_sources() + ["-f", "dv/tb/tb.f"]
+    if netlist:
+        missing = [f for f in netlist if not os.path.isfile(f)]
+        if missing:
+            reason = "missing " + ", ".join(missing)
+            with print_lock:
+                print(f"BUILD FAILED {tag}: {reason}", flush=True)
+            return False, None, reason
+        cmd += NETLIST_BUILD + netlist
+    else:
+        cmd += rtl_sources()
+    cmd += ["-f", "dv/tb/tb.f"]
     start = time.time()
     code, text = run(cmd, ROOT, log, timeout)
     binary = os.path.join(mdir, "Vtb_top")
@@ -283,10 +298,15 @@ def main():
     ap.add_argument("--coverage", action="store_true", help="build with coverage and merge the results")
     ap.add_argument("--timeout", type=int, default=1800, help="seconds for one build or one run")
     ap.add_argument("--build-dir", default="", help="build folder instead of build/tb")
+    ap.add_argument("--case", action="append", default=[], help="exact name of a top-level case")
+    ap.add_argument("--netlist", nargs="+", default=[], metavar="FILE",
+                    help="top-level cases only, on a netlist of the default build: the netlist and "
+                         "its cell and macro models replace the RTL")
     args = ap.parse_args()
-    global BUILD
+    global BUILD, netlist
     if args.build_dir:
         BUILD = os.path.abspath(args.build_dir)
+    netlist = [os.path.abspath(f) for f in args.netlist]
     jobs = max(1, args.jobs)
     os.makedirs(BUILD, exist_ok=True)
     results = []
@@ -296,7 +316,7 @@ def main():
     cases = []
     for path in sorted(glob.glob(os.path.join(CASES, "*.json"))):
         name = os.path.splitext(os.path.basename(path))[0]
-        if not selected(name, args.filter):
+        if not selected(name, args.filter) or (args.case and name not in args.case):
             continue
         try:
             with open(path) as f:
@@ -306,13 +326,21 @@ def main():
             cases.append((name, path, case, case_params(case)))
         except (OSError, ValueError) as e:
             bad_cases.append(Result(name, False, 0.0, f"case file not readable: {e}"))
+    for name in args.case:
+        if not os.path.exists(os.path.join(CASES, name + ".json")):
+            bad_cases.append(Result(name, False, 0.0, "no such case"))
+    if netlist:
+        bad_cases += [Result(c[0], False, 0.0, "the netlist is the default build, the case is not")
+                      for c in cases if c[3] != DEFAULTS]
+        cases = [c for c in cases if c[3] == DEFAULTS]
 
     units = []
-    if os.path.isdir(UNITS):
+    if os.path.isdir(UNITS) and not netlist and not args.case:
         for u in sorted(os.listdir(UNITS)):
             if os.path.isdir(os.path.join(UNITS, u)):
                 units += [(u,) + b for b in unit_benches(u) if selected(b[0], args.filter)]
-    model_test = os.path.exists(os.path.join(MODEL, "test_model.py")) and selected("model/test_model", args.filter)
+    model_test = (os.path.exists(os.path.join(MODEL, "test_model.py")) and selected("model/test_model", args.filter)
+                  and not args.case and not netlist)
 
     builds = {}
     for _, _, _, params in cases:

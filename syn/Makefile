@@ -13,7 +13,10 @@ export TMPDIR = /tmp
 RESULTS := $(WORK)/results/asap7/inuvik/inu_top
 REPORTS := $(WORK)/reports/asap7/inuvik/inu_top
 
-.PHONY: synth pnr check-flow
+GLS_NETLIST ?= $(RESULTS)/1_2_yosys.v
+CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: synth pnr gls check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not name an OpenROAD flow"; exit 1; }
@@ -40,3 +43,8 @@ pnr-%: check-flow
 	$(call ORFS,$*) NUM_CORES=$(NUM_CORES) route
 	$(call ORFS,$*) NUM_CORES=$(NUM_CORES) finish
 	$(call ORFS,$*) RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_sta run
+
+# Gate-level check of the netlist that make synth wrote: the smoke case in Verilator and the
+# reset from unknown state in Icarus
+gls:
+	bash $(ROOT)/syn/sim/gls.sh $(GLS_NETLIST) $(CELL_MODELS) $(ROOT)/build/gls

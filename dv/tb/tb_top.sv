@@ -98,15 +98,22 @@ module tb_top
   logic        irq;
 
   // DESIGN UNDER TEST
+  // A synthesized netlist is flattened at the default build and takes no parameters.
 `ifdef INU_TB_SELFTEST
   inu_tb_selftest_dut #(
-`else
-  inu_top #(
-`endif
       .MAX_WIDTH  (MAX_WIDTH),
       .IN_BITS    (IN_BITS),
       .MAX_STAGGER(MAX_STAGGER)
   ) u_dut (
+`elsif INU_TB_NETLIST
+  inu_top u_dut (
+`else
+  inu_top #(
+      .MAX_WIDTH  (MAX_WIDTH),
+      .IN_BITS    (IN_BITS),
+      .MAX_STAGGER(MAX_STAGGER)
+  ) u_dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .s_axis_tvalid_i(s_axis_tvalid),
