@@ -28,7 +28,7 @@ TOP_RANDOM_RUN = ["+verilator+rand+reset+2"]
 WAIVERS = os.path.join(ROOT, "dv", "coverage_waivers.txt")
 # A gate-level build takes the netlist and its cell and macro models in place of the RTL. The
 # cell models' specify blocks mean nothing without delays, and their lint warnings are not ours.
-NETLIST_BUILD = ["+define+INU_TB_NETLIST", "-Wno-SPECIFYIGN", "-Wno-lint", "-Wno-style", "-O1",
+NETLIST_BUILD = ["+define+INU_TB_NETLIST", "--hierarchical", "-Wno-SPECIFYIGN", "-Wno-lint", "-Wno-style", "-O1",
                  "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 netlist = []  # --netlist sets it
 

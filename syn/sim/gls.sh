@@ -41,6 +41,10 @@ for f in "$cells"/*RVT*.v "$cells"/empty.v; do
   [ -f "$f" ] && cell_files+=("$f")
 done
 [ -f "$cells/empty.v" ] && [ ${#cell_files[@]} -gt 1 ] || missing+=("ASAP7 cell models in $cells")
+verilator_files=("$macros" "$root/syn/sim/asap7_flops.v" "$root/syn/sim/netlist.vlt")
+for f in "${cell_files[@]}"; do
+  case $f in *_SEQ_*) ;; *) verilator_files+=("$f") ;; esac
+done
 for tool in iverilog vvp verilator python3; do
   command -v $tool >/dev/null || missing+=("tool $tool")
 done
@@ -80,14 +84,18 @@ else
   elif [ $code -eq 0 ] && tail -n 3 "$xdir/sim.log" | grep -q '^TEST PASSED'; then
     verdict x-reset PASS "every control output known after reset (compile ${compile_s} s, run ${run_s} s)"
   else
-    verdict x-reset FAIL "$(grep -m1 'ERROR' "$xdir/sim.log" || echo "no verdict, exit $code") (log $xdir/sim.log)"
+    unknown=$(grep ' unknown in ' "$xdir/sim.log" | awk '{print $1}' | xargs)
+    reason=${unknown:+unknown: $unknown}
+    reason=${reason:-$(grep -m1 'ERROR' "$xdir/sim.log" || echo "no verdict, exit $code")}
+    verdict x-reset FAIL "$reason (log $xdir/sim.log)"
   fi
 fi
 
 # SMOKE CASE, VERILATOR
+# The flip-flops come from asap7_flops.v instead of the library's sequential models.
 start=$SECONDS
 python3 "$root/scripts/run_tests.py" --case smoke --jobs "$jobs" --timeout "$timeout_s" \
-  --build-dir "$work/smoke" --netlist "$netlist" "$macros" "${cell_files[@]}" | tee "$work/smoke.log"
+  --build-dir "$work/smoke" --netlist "$netlist" "${verilator_files[@]}" | tee "$work/smoke.log"
 code=${PIPESTATUS[0]}
 if [ $code -eq 0 ] && grep -q '^PASS smoke' "$work/smoke.log"; then
   verdict smoke PASS "output matches the reference model ($((SECONDS - start)) s with the build)"
