@@ -71,7 +71,7 @@ Top-level runs start from a random state. The testbench is built with ``--x-init
 Gate-level check
 ----------------
 
-``make gls`` checks the netlist that ``make synth`` wrote to ``build/syn`` of the same work tree. It runs outside CI, reads the PDK's RVT cell models and ``empty.v`` as they come with the flow, and takes the macros from ``syn/sim/fakeram_models.sv``. The cell models' specify blocks are ignored by both simulators, so the check has zero delay and says nothing about timing. A missing netlist, model or tool, a failed compile and a time-out (``GLS_TIMEOUT``, one hour by default for each step) fail the check.
+``make gls`` checks the netlist that ``make synth`` wrote to ``build/syn`` of the same work tree. It runs outside CI, reads the PDK's RVT cell models and ``empty.v`` as they come with the flow, and takes the macros from ``syn/sim/fakeram_models.sv``. Verilator takes the flip-flops from ``syn/sim/asap7_flops.v`` instead of the library's table primitives, which cost it several times the compile time, and builds every unit of the netlist as a hierarchical block (``syn/sim/netlist.vlt``), one job at a time (``GLS_JOBS``), because its makefile verilates a block twice under ``make -j``. The cell models' specify blocks are ignored by both simulators, so the check has zero delay and says nothing about timing. A missing netlist, model or tool, a failed compile and a time-out (``GLS_TIMEOUT``, three hours by default for each step) fail the check.
 
 - Smoke case: the ``smoke`` case runs on the netlist in the top-level testbench under Verilator, from random initial state, and its output is compared with the reference model as in ``make test``. The netlist is built at the default parameters and keeps none of them, so ``run_tests.py --netlist`` accepts only cases of the default build.
 - Reset from unknown state: ``syn/sim/tb_gls_xreset.sv`` runs in Icarus Verilog, where every flip-flop and macro word starts unknown and the reset itself starts unknown. The reset is held for 16 cycles and released, an APB read of ``ID`` starts in the first cycle after it, and the inputs stay idle for 400 more cycles. A quarter period before every rising edge from the third cycle of reset on, none of these outputs may be unknown: ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``, ``pready_o``, ``pslverr_o`` and ``irq_o``. During reset every valid and ready must be low, and the ``ID`` read must return its constant without ``PSLVERR``.

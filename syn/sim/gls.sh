@@ -6,7 +6,7 @@ cells=$2
 work=$3
 root=$(cd "$(dirname "$0")/../.." && pwd)
 macros=$root/syn/sim/fakeram_models.sv
-timeout_s=${GLS_TIMEOUT:-3600}
+timeout_s=${GLS_TIMEOUT:-10800}
 # One job by default: under make -j, Verilator's hierarchical makefile verilates a block twice
 # at once, and a serial build keeps the memory to about 6 GB.
 jobs=${GLS_JOBS:-1}
