@@ -38,3 +38,6 @@ export CORE_UTILIZATION = 40
 # result clear of the small residue that real wires bring at the fast corner.
 export HOLD_SLACK_MARGIN = 10
 export PLACE_DENSITY = 0.55
+# A unit as its own top carries every frame context on its ports (about 6,000 pins on inu_stat),
+# so pins sit one track apart to fit the perimeter of a die sized by its cells.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
