@@ -9,13 +9,24 @@ Targets
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (the model gives 2.40 to 2.44 after 12 frames against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
-- After synthesis and before placement, the worst setup slack at the slow corner is -48.2 ps, over 48 endpoints (``make synth``). Every one is the write mask of the histogram's register file, which packs two bins into one macro word: a single register bit drives 48 mask pins through one unbuffered inverter (3 ns slew). Two rounds of RTL fixes brought the worst slack from -588 ps to this figure. Placement buffers such nets, but ``make pnr`` has not been run to show it, so the 450 MHz target is listed as not yet met.
+Layout and gate-level check
+---------------------------
 
-Not yet done
-------------
+The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). It is not complete, so release 1.0 is not yet declared.
 
-- ``make pnr`` has not been run on this release, so there is no routed layout, no hold or fast-corner figure and no gate-level check from unknown state. The simulation models of the macros for that check are in ``syn/sim``.
-- CI ran for about 40 minutes on eight cores (``make test``, ``make coverage``, ``make formal`` and ``make mutants`` take about ten each), against an aim of half an hour.
+- ``inu_snr`` (95,908 cells) and ``inu_tnr`` (82,300 cells) are larger than the 60,000 cells that route in 18 GB, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage. A run of ``inu_snr`` passed placement and clock-tree synthesis with no setup violation (hold repaired with 6,880 buffers) and was stopped in global routing after an hour and a half, because detailed routing would not have ended within the session, so that smaller units could run. ``inu_tnr``, ``inu_mrg`` and ``inu_csr`` have not been laid out.
+- ``inu_mem`` misses hold at the fast corner after two attempts. The first (earlier RTL, no hold margin) routed with no DRC violation, +7.1 ps setup slack at WC and -2.3 ps hold slack at BC (total -15.7 ps). The second stopped in clock-tree synthesis because hold repair reached the flow's buffer limit (689 buffers) at -13.8 ps. Every failing path runs from an input port (20 ps minimum input delay) straight into a request register.
+- ``inu_stat``, ``inu_rx`` and ``inu_stg`` were started after pins were set one track apart (``inu_stat`` carries about 6,000 pins) and had not finished when this release was cut.
+- The gate-level smoke case on the netlist has not run, so ``make gls`` runs only the reset check from unknown state (which passes). Verilator's front end did not finish the 313,000-cell netlist in 25 to 34 minutes, whole or with the units as hierarchical blocks. Icarus simulates the netlist at about three cycles a second, so the case (about 10,600 cycles) would take about an hour, but the testbench is built for Verilator (it ends through a DPI-C call) and has not been run under Icarus.
+
+Area
+----
+
+The block goes into a SoC where SRAM is the largest cost, so these units are listed because their logic area is out of proportion to their job (figures from ``make synth``, standard cells only).
+
+- ``inu_csr`` keeps its 1,956-bit register set five times in flip-flops (pending, committed and three frame contexts, 9,780 of its 10,119 flip-flops), which is 7,053 µm² or 17% of the standard-cell area. A register-file macro, or contexts that hold only the per-frame fields, would do.
+- ``inu_tnr`` takes 11,455 µm² (27%) with 11,900 flip-flops. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
+- ``inu_snr`` takes 11,931 µm² and 95,908 cells for 78 multipliers (13 taps, three products each, two lanes). The product of spatial and range weight could come from a per-frame table of 4 tap classes by 16 entries instead of 26 multipliers.
 
 Weaknesses
 ----------
@@ -26,3 +37,8 @@ Weaknesses
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.
 - A ring line is read only after the whole long line has its write responses. With long and short beats interleaved beat by beat at stagger 0 and 3840, the short FIFO would have to hold a whole short line plus the round trip, and a cut frame's flush on top of that can overflow it. Sensors send lines whole, and no case interleaves beats at that width.
 - A reference write error that reaches the block after the next frame's first beat gives unfiltered rows in that frame instead of a bypass. The error is still counted and flagged.
+- The ring's release walk keeps one slot range per context. An unpaired long frame frees its context at once, so a context can be released again while its walk still waits behind the walks of lower contexts. The rest of the first range is then never freed, and the ring stays full until reset. The queue asserts against it (``release_not_stacked``), and the ring-reader model reaches that assertion in four cycles once its assumption on context reuse is removed. That model lacks the interface's timing rules, so whether legal traffic can reach the hang is not shown, and no test reaches it. It must be closed before release 1.0.
+- The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (``doc/model_check.rst``).
+- A test named in ``dv/tests/known_issues.txt`` passes as an expected failure whatever made it fail, so a later mismatch in such a case would be hidden. The list is empty in this release.
+- ``make lint`` and ``make elab`` build the RAM wrappers without ``INU_ASAP7_MACROS``, so the macro tiling and its planner are checked only by ``make synth`` and by the tiling testbench ``syn/sim/tb_ram_tiling.sv``, which no make target runs.
+- On a time-out, ``scripts/run_tests.py`` ends only the process it started, so compiler processes below it can be left running.

@@ -39,21 +39,24 @@ Inuvik-ISP is a raw-domain HDR merge and denoise engine for 3840-pixel staggered
 
 ## Build and test
 
-The test command is `make lint elab test`, which `.ci/run` calls together with the sign-off targets below. It needs Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and a C++ compiler. `.ci/run` installs what is missing and ends with one line `N passed, N failed`.
+The test command is `make lint elab test`, which `.ci/run` calls together with the sign-off targets below. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and a C++ compiler. `.ci/run` installs what is missing (ccache is optional and only saves build time) and ends with one line `N passed, N failed`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` (with and without assertions) and slang on the three shipped builds |
 | `make elab` | Yosys elaboration of the three builds, fails on latches, loops, undriven or multiply driven nets |
-| `make test` | unit testbenches, model self-test and every top-level case of `dv/tests/cases` against the reference model |
-| `make coverage` | the tests with coverage, line and branch figures of the RTL and the cover points |
+| `make test` | unit testbenches, model self-test and every top-level case of `dv/tests/cases` against the reference model, built with assertions and line coverage |
+| `make coverage` | line and branch figures and cover points from the last `make test` of the same tree (runs the tests if there is none) |
 | `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue (`doc/formal.rst`) |
-| `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv` against their tests (`doc/mutants.rst`) |
-| `make model` | Rumur model checks of the ring and reference ordering, outside CI (`doc/model_check.rst`) |
-| `make synth` | ASAP7 synthesis of the default build with the storage and timing report, outside CI |
-| `make pnr` | the OpenROAD flow to a routed layout, outside CI (not yet run, see known issues) |
+| `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (`doc/mutants.rst`) |
+| `make model` | Rumur model checks of the ring and reference ordering, and of the ring reader pipeline cycle by cycle, outside CI (`doc/model_check.rst`) |
+| `make synth` | ASAP7 synthesis of the default build with the storage, timing and per-unit area report, outside CI |
+| `make pnr` | the OpenROAD flow to a routed layout, unit by unit (`UNIT=inu_stat`, or all eight without `UNIT`), with the timing of both corners and the layout report, outside CI |
+| `make gls` | reset from unknown state on the `make synth` netlist in Icarus, with every control output checked, outside CI |
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run (1280, 10, 8) and (4096, 14, 64).
+
+`.ci/run` took 17 minutes on two cores (1,018 s, `env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone, with the other six cores busy): lint 12 s, elab 21 s, test 389 s, coverage 2 s, formal 71 s, mutants 522 s. It has not been timed on an idle eight-core machine.
 
 ## Measured results
 
@@ -62,15 +65,52 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Memory bandwidth, 4K60 line timing at 3,296 pixels, 12 bits, 1 µs, memory at 75% | no input overflow | no overflow | `make test` (`bw_4k60`) |
 | Memory bandwidth, 3840 at the densest port timing, memory at 65% | no input overflow | no overflow | `make test` (`bw_3840_dense`) |
 | Temporal noise, static scene, blend floor 1/4, spatial filter off | at least 2.4 times after 12 frames | 2.53 | `make test` (`noise_tnr`) |
+| Temporal noise above the merge knee, ratio 16, same settings | at least 2.4 times after 12 frames | 2.63 (model 2.63) | `make test` (`noise_highlight`) |
+| Temporal noise across the merge knee, ratio 16, same settings | at least 2.4 times after 12 frames | 2.59 (model 2.59) | `make test` (`noise_knee`) |
+| Motion above the knee, ratio 16, edge of about 10 sigma | blend factor of moving pixels at least 0.95, of still pixels at most 0.30 | 0.983 and 0.251 | `make test` (`tnr_motion_highlight`) |
 | Companding error | below 0.25 sigma at every level | worst 0.164 sigma | `make test` (`accuracy`) |
 | Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma | `make test` (`accuracy`) |
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | see known issues |
-| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 503.4 kbit (464,896 macro bits in 41 macros, 38,478 flip-flops) | `make synth` |
-| Clock, slow corner, after synthesis, before placement | 450 MHz, no negative slack | worst setup slack -48.2 ps, 48 endpoints on one unbuffered net | `make synth` |
-| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
+| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 503.9 kbit (464,896 macro bits in 41 macros, 39,027 flip-flops) | `make synth` |
+| Clock, slow corner, after synthesis, before placement | 450 MHz, no negative slack | worst setup slack +475.8 ps | `make synth` |
+| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | not complete, see below | `make pnr` |
+| Reset from unknown state on the netlist | every control output known | all 14 known in every cycle after reset | `make gls` |
+| Gate-level smoke case on the netlist | passes | not run, see known issues | |
+| Line and branch coverage of the RTL | 90% | 98.5% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 
-The synthesized design has 300,875 cells. The coverage figures are from one run of the whole suite with random initial state.
+The coverage figures are from one run of the whole suite with random initial state.
+
+### Area
+
+`make synth` keeps the eight units apart (313,728 cells in all, 41,872 µm² of standard cells and 19,680 µm² of macros).
+
+| Unit | Cells | Flip-flops | Macros | Macro bits | Standard cells (µm²) | Macros (µm²) |
+| --- | --- | --- | --- | --- | --- | --- |
+| inu_rx | 18,425 | 792 | 0 | 0 | 2,039 | 0 |
+| inu_stg | 19,934 | 3,172 | 13 | 137,216 | 2,722 | 5,739 |
+| inu_mem | 2,153 | 569 | 0 | 0 | 353 | 0 |
+| inu_mrg | 33,059 | 3,489 | 8 | 65,536 | 4,389 | 2,752 |
+| inu_tnr | 82,300 | 11,900 | 4 | 24,576 | 11,455 | 1,009 |
+| inu_snr | 95,908 | 6,624 | 8 | 196,608 | 11,931 | 8,250 |
+| inu_stat | 12,889 | 2,360 | 8 | 40,960 | 1,929 | 1,930 |
+| inu_csr | 49,041 | 10,119 | 0 | 0 | 7,053 | 0 |
+
+### Layout
+
+Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps and a minimum of 20 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree.
+
+| Unit | Attempt | Result |
+| --- | --- | --- |
+| inu_mem | 1 (earlier RTL) | routed, 0 DRC violations, setup +7.1 ps at WC, hold -2.3 ps at BC (missed) |
+| inu_mem | 2 | stopped in clock-tree synthesis, hold repair at the buffer limit with -13.8 ps (missed) |
+| inu_snr | 1 | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
+| inu_stat, inu_rx, inu_stg | 1 | started, not finished in this release |
+| inu_mrg, inu_tnr, inu_csr | | not run |
+
+## Release
+
+Release 1.0 is not yet declared. Every feature of the requirements is built and tested, but the layout has not been completed on every unit, the gate-level smoke case has not run, and one possible hang of the ring release walk is open (`doc/known_issues.rst`).
 
 ## Known issues
 
