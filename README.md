@@ -105,7 +105,9 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 | inu_mem | 1 (earlier RTL) | routed, 0 DRC violations, setup +7.1 ps at WC, hold -2.3 ps at BC (missed) |
 | inu_mem | 2 | stopped in clock-tree synthesis, hold repair at the buffer limit with -13.8 ps (missed) |
 | inu_snr | 1 | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
-| inu_stat, inu_rx, inu_stg | 1 | started, not finished in this release |
+| inu_stat | 1 | stopped at pin placement, about 6,000 pins on the die's perimeter (pins now one track apart) |
+| inu_stat | 2 | stopped in clock-tree synthesis, hold repair at the buffer limit with -27.7 ps at the register-file macros (missed) |
+| inu_rx, inu_stg | 1 | started, not finished in this release |
 | inu_mrg, inu_tnr, inu_csr | | not run |
 
 ## Release
