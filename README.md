@@ -107,7 +107,8 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 | inu_snr | 1 | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
 | inu_stat | 1 | stopped at pin placement, about 6,000 pins on the die's perimeter (pins now one track apart) |
 | inu_stat | 2 | stopped in clock-tree synthesis, hold repair at the buffer limit with -27.7 ps at the register-file macros (missed) |
-| inu_rx, inu_stg | 1 | started, not finished in this release |
+| inu_rx | 1 | stopped at pin placement, 6,146 pins against 5,956 positions on a die sized by its cells |
+| inu_stg | 1 | stopped in floorplanning, the 2048x39 macro is taller than a core sized by its cells |
 | inu_mrg, inu_tnr, inu_csr | | not run |
 
 ## Release
