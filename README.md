@@ -98,7 +98,7 @@ The coverage figures are from one run of the whole suite with random initial sta
 
 ### Layout
 
-Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps and a minimum of 20 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree.
+Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps and a minimum of 20 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. Each row is one run of `make pnr UNIT=<unit>`.
 
 | Unit | Attempt | Result |
 | --- | --- | --- |
@@ -113,7 +113,7 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 
 ## Release
 
-Release 1.0 is not yet declared. Every feature of the requirements is built and tested, but the layout has not been completed on every unit, the gate-level smoke case has not run, and one possible hang of the ring release walk is open (`doc/known_issues.rst`).
+Release 1.0 is not yet declared. Every feature of the requirements is built and tested, but no unit has a complete layout yet, the gate-level smoke case has not run, and one possible hang of the ring release walk is open (`doc/known_issues.rst`).
 
 ## Known issues
 
