@@ -499,10 +499,12 @@ module inu_snr
   end
 
   // The flags drive TLAST and TUSER at the ports, so they are reset and load only with a beat.
-  // The pixels reload on every free cycle, which keeps the output mux off the load enable.
   logic main_load;
   inu_pix_beat_t main_next;
-  inu_pix_beat_t main_flags_q;
+  logic main_sof_q;
+  logic main_eol_q;
+  logic main_eof_q;
+  logic [CtxW-1:0] main_ctx_q;
   logic [1:0][PixW-1:0] main_pix_q;
 
   assign main_load = (!main_valid_q || pop) && (skid_valid_q || push);
@@ -510,9 +512,15 @@ module inu_snr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      main_flags_q <= '0;
+      main_sof_q <= 1'b0;
+      main_eol_q <= 1'b0;
+      main_eof_q <= 1'b0;
+      main_ctx_q <= '0;
     end else if (main_load) begin
-      main_flags_q <= main_next;
+      main_sof_q <= main_next.sof;
+      main_eol_q <= main_next.eol;
+      main_eof_q <= main_next.eof;
+      main_ctx_q <= main_next.ctx;
     end
   end
 
@@ -525,8 +533,11 @@ module inu_snr
   end
 
   always_comb begin
-    main_q     = main_flags_q;
     main_q.pix = main_pix_q;
+    main_q.sof = main_sof_q;
+    main_q.eol = main_eol_q;
+    main_q.eof = main_eof_q;
+    main_q.ctx = main_ctx_q;
   end
 
   assign out_valid_o = main_valid_q;
