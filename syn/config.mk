@@ -34,6 +34,14 @@ export ADDITIONAL_LIBS = $(foreach m,$(FAKE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
+# A die sized by cells alone is too small for the 6,146 pins of inu_rx and for the 166.6 um
+# tall short-FIFO macro of inu_stg, so these two units get a lower utilization
+ifeq ($(UNIT),inu_rx)
+export CORE_UTILIZATION = 30
+endif
+ifeq ($(UNIT),inu_stg)
+export CORE_UTILIZATION = 25
+endif
 # Hold is repaired before detailed routing on estimated wires; the margin keeps the routed
 # result clear of the small residue that real wires bring at the fast corner.
 export HOLD_SLACK_MARGIN = 10
