@@ -1,0 +1,369 @@
+Requirements traceability
+=========================
+
+Every requirement of the block is listed below with the part of the specification that makes it precise, the checks that cover it and the figure those checks measured. A test case name refers to ``dv/tests/cases`` and runs under ``make test``. A name of the form ``unit/...`` is a unit testbench of ``dv/unit`` and also runs under ``make test``. Cover points are those of the test plan, counted by ``make coverage``.
+
+A row is met only where a check that can fail covers it and that check is in the suite. A row that is partly covered says what is missing. Figures of ``make synth``, ``make coverage``, ``make formal``, ``make mutants``, ``make model`` and ``make gls`` are those of the results table in the README and were not measured again for this table. The figures of ``noise_tnr``, ``accuracy``, ``cut_3840``, ``bw_4k60`` and ``bw_3840_dense`` were measured again by the test runner and agree with it.
+
+Function
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 30 12 16
+
+   * - Requirement
+     - Specification
+     - Checks
+     - Figure
+     - Status
+   * - Two exposures of 10 to 14 bits on one AXI4-Stream port: 32-bit TDATA with two pixels, TDEST picks the exposure, TUSER marks start of frame, TLAST end of line.
+     - Interface: Ports, Input stream
+     - Every case through the stream BFM. ``smoke_1280_10_8`` (10 bits) and ``smoke_4096_14_64`` (14 bits).
+     -
+     - met
+   * - TREADY is never deasserted outside reset.
+     - Interface: Ports, Input stream, Reset
+     - The stream BFM fails any case that sees TREADY low outside reset. ``tb_top`` fails a case that sees it high during reset.
+     -
+     - met
+   * - Per-exposure black level and 33-knot linearization.
+     - Datapath: Black level and linearization
+     - ``unit/rx`` (random black levels, clip levels and knots against the testbench's own calculation, with backpressure). ``regs_b2b`` changes both black levels at the top.
+     -
+     - met, but every top-level case runs the reset knots
+   * - Short, long and missing lines and frames are detected, counted and flagged, and the block recovers at the next start of frame.
+     - Interface: Errors
+     - ``geom_lines``, ``missing_lines``, ``missing_short``, ``missing_long``, ``cut_frame``, ``lost_short_tall``, ``lost_short_many``, ``unit/rx``, ``unit/stg``. Frames after each fault are compared exactly, and the error counters are read back at the end of every case.
+     -
+     - met
+   * - Overflow is flagged, and the block recovers.
+     - Interface: Input stream, Errors
+     - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full`` (``OVERFLOW`` counted, later frames exact), cover point ``overflow_recovered``.
+     -
+     - met
+   * - The long exposure leads by 0 to ``MAX_STAGGER`` lines, set per frame. Its lines are packed at sensor width into a DRAM ring and read back in step with the matching short line.
+     - Interface: Input stream, DRAM layout. Architecture: Stagger ring
+     - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``regs_b2b`` (stagger changes every frame), ``max_stagger8_dense``, ``width_change_ring``, ``unit/stg``, ``unit/stg/gearbox``.
+     -
+     - met, but ring addresses are compared with the DRAM layout only in ``unit/stg``
+   * - The temporal reference is kept in DRAM as 12-bit companded codes.
+     - Datapath: Compander. Interface: DRAM layout
+     - Every case with ``TNR_EN`` set (the stored codes are read back and expanded, output exact). ``unit/tnr`` counts read and write bursts per frame against rows of 12 bits a pixel. ``unit/comp``.
+     -
+     - met, but reference addresses and packing are not compared with the DRAM layout
+   * - Every line buffer holds companded values.
+     - Architecture: Storage budget
+     - None. The spatial filter rows hold 12-bit compander codes, the short FIFO holds the sensor's raw codes and the ghost rows an 8-bit metric.
+     -
+     - not covered by a test, a design property
+   * - AXI4 master with 128-bit data and 40-bit addresses for four streams, INCR bursts of 16 beats, 256-byte aligned, never across 4 KB.
+     - Interface: Ports, DRAM layout
+     - The memory model checks the format of every burst in every case. ``unit/mem``. ``make formal`` (``inu_mem``: handshakes hold, W follows AW, routing by ID, bounded depth 24).
+     -
+     - met
+   * - At most 16 read bursts outstanding, enough for 1 µs of read latency.
+     - Interface: DRAM layout
+     - The memory model and ``unit/mem`` fail on a 17th. ``make formal`` (``read_limit``, bounded depth 24).
+     - 14 (``bw_4k60``) and 15 (``bw_3840_dense``) at most, ``make test``
+     - met
+   * - Arbitration by line deadline.
+     - Architecture: Internal links
+     - ``make formal`` (``inu_mem`` read wait bound: a request waits at most 4 cycles unless the other stream has strictly less slack or a ring write is urgent, bounded depth 20). The bandwidth runs.
+     -
+     - met within the bound of the proof
+   * - An error response marks the frame bad and never hangs the engine.
+     - Interface: Errors
+     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr`` (flagged frame, then exact frames), ``unit/mem``, ``unit/stg``, ``unit/tnr``, cover points ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``.
+     -
+     - met
+   * - Merge: short exposure scaled by the ratio with 8 fractional bits, saturation-aware blend weights, ghost detection against the per-exposure noise model over a same-colour neighbourhood, fallback to the short exposure.
+     - Datapath: Merge
+     - ``ratio_1``, ``ratio_16``, ``clip_both``, ``ghost_rect``, ``regs_b2b`` (ratios that are not powers of two), ``unit/mrg``, cover points ``both_clipped`` and ``ghost_weight_max``.
+     -
+     - met
+   * - Recursive temporal filter against the previous output, with a 16-entry blend table indexed by the noise-normalized difference, and write-back of the new reference.
+     - Datapath: Scale selection, Temporal filter
+     - ``tnr_static``, ``tnr_moving``, ``tnr_motion_highlight``, ``nr_toggle``, ``comp_change``, ``unit/tnr``.
+     - blend factor 0.983 moving, 0.251 still (``tnr_motion_highlight``, ``make test``)
+     - met
+   * - Per-frame global offset of up to ±64 pixels with edges replicated.
+     - Datapath: Temporal filter
+     - ``tnr_offsets`` (±64 in both directions on 64x16 frames), ``unit/tnr``, cover point ``tnr_offset_outside``.
+     -
+     - met
+   * - The filter bypasses the first frame after enable and the frame after a bad frame.
+     - Datapath: Temporal filter
+     - ``tnr_bypass``, ``width_change``, ``reset_mid_tnr``, ``unit/tnr``, cover points ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``.
+     -
+     - met
+   * - 5x5 same-colour spatial filter with range weights from the noise model.
+     - Datapath: Spatial filter
+     - ``snr_edges``, ``snr_noise``, ``nr_toggle``, ``unit/snr``.
+     -
+     - met
+   * - Per-frame 256-bin log histogram of merged green and 16x9 zone averages, double-buffered.
+     - Interface: Statistics window. Datapath: Statistics
+     - ``stats_b2b`` (every frame read back), ``stats_lock`` (lock held over two frame ends), ``unit/stat``, cover point ``stat_lock_overrun``.
+     -
+     - met
+   * - APB4 registers, shadowed and applied at start of frame, interrupt status and error counters.
+     - Interface: Configuration and shadowing, Register map, Interrupts
+     - ``unit/csr`` (every address, mask, strobe and reset value, taken from the C header), ``regs_b2b``, the register reads after every reset and at the end of every case.
+     -
+     - met
+   * - A register header where software sees the block.
+     - Interface: Register map
+     - ``sw/inu_regs.h``. ``unit/csr`` includes it through ``dv/unit/csr/gen_regs_svh.py``, so an address, mask or reset value that disagrees with the RTL fails.
+     -
+     - met
+   * - One 450 MHz clock for pixels, AXI and APB.
+     - Architecture
+     - ``make synth`` (slow corner, before placement). ``make pnr`` for the layout.
+     - +475.8 ps setup slack after synthesis (``make synth``)
+     - missed, because no unit has a complete layout
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 30 12 16
+
+   * - Requirement
+     - Specification
+     - Checks
+     - Figure
+     - Status
+   * - One default build at ``MAX_WIDTH`` 3840, ``IN_BITS`` 12, ``MAX_STAGGER`` 64.
+     - Interface: Build parameters
+     - ``make lint``, ``make elab``, ``make synth`` and most cases run the default build.
+     -
+     - met
+   * - Tests cover ``MAX_WIDTH`` 1280 to 4096, ``IN_BITS`` 10 to 14 and ``MAX_STAGGER`` 8 to 64.
+     - Interface: Build parameters
+     - Builds (1280, 10, 8) and (4096, 14, 64) in ``make lint`` and ``make elab``. ``smoke_1280_10_8``, ``max_stagger8_dense``, ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``smoke_4096_14_64``, ``unit/stg/stg_w1280``, ``unit/stg/stg_w4096``.
+     -
+     - met at the ends of each range
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 30 12 16
+
+   * - Requirement
+     - Specification
+     - Checks
+     - Figure
+     - Status
+   * - Line storage of at most 640 kbit of SRAM and flops at 3840, reported by ``make synth``.
+     - Architecture: Storage budget
+     - ``make synth``, which fails above 640 kbit.
+     - 503.9 kbit (``make synth``)
+     - met
+   * - No input overflow at 12 bits and 4K60 line timing, with 1 µs read latency and random stalls that hold the memory to 75% of its peak.
+     - Interface: Input stream
+     - ``bw_4k60`` runs 3,296 pixels, the widest line the port carries in a 3,333-cycle line pair, with the memory at 75%. ``bw_3840_dense`` runs 3840 at the densest port timing with the memory at 65%. Each case runs two frames of 24 lines, and the reference is read in the second. A frame with the error flag, a missing frame or a counted ``OVERFLOW`` fails.
+     - no overflow in either run (``make test``)
+     - met at 3,296 pixels and at 3840 in the dense run. Missed as written at 3840, because two 3840 exposures need 3,840 beats a line pair, which limits the port to 52 frames a second
+   * - On a static Poisson-Gaussian scene with a 1/4 blend floor and the spatial filter off, noise standard deviation falls at least 2.4 times after 12 frames.
+     - Verification: Target measurements
+     - ``noise_tnr`` (fails below 2.4), with ``noise_highlight`` and ``noise_knee`` above and across the merge knee at ratio 16.
+     - 2.53, 2.63 and 2.59 (``make test``)
+     - met at a code step of 0.35 sigma, at the edge of the target at 0.5 sigma
+   * - Companding error and merged RMS error against a float64 NumPy model below 0.25 of the noise-model sigma at every level.
+     - Verification: Target measurements
+     - ``accuracy`` (fails at 0.25 sigma in any of 16 or more level bins, sigma from the merged-domain model that programs the compander).
+     - companding 0.164 sigma, merged below 0.001 sigma (``make test``)
+     - met
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 30 12 16
+
+   * - Requirement
+     - Specification
+     - Checks
+     - Figure
+     - Status
+   * - Module-based testbench with tasks and BFMs: a stream BFM with blanking and jitter, an AXI4 slave model with latency, stalls and injected ``SLVERR``, an APB BFM.
+     - Verification: Environment, Stimulus file
+     - ``dv/tb``, used by every case.
+     -
+     - met
+   * - A fixed-point NumPy reference model produces the expected frames from scenes on fixed seeds: gradients, step edges, moving rectangles and sensor noise.
+     - Verification: Environment
+     - ``dv/model``, ``model/test_model``.
+     -
+     - met
+   * - Small frames plus one 3840-wide 16-line strip.
+     - Test plan: Features and cases
+     - ``strip_3840``, ``cut_3840``.
+     -
+     - met
+   * - Reset in mid-traffic, no port takes a transfer in reset, an access in the first cycle after reset.
+     - Interface: Reset. Test plan: Reset
+     - ``reset_mid_frame``, ``reset_mid_tnr`` (reads outstanding at the reset, an APB write and a start of frame in the first cycle after it, every register read back), the port checks of ``tb_top`` in reset, ``unit/csr``, ``unit/mem``, ``unit/stg``, cover points ``reset_mid_frame`` and ``reset_reads_outstanding``.
+     -
+     - met
+   * - Exactly one output per input pixel, in raster order.
+     - Interface: Output stream
+     - The scoreboard compares every beat of every case and fails on an extra beat.
+     -
+     - met
+   * - The ring's read never overtakes its write, and each line is read once.
+     - Interface: Requests that meet
+     - The memory model fails a read ahead of the write response of its burst, and a second ring read without a new write, in every case. Assertions ``read_after_write_response`` and ``line_read_once`` of ``inu_stg_queue``. ``make formal`` (``inu_stg_queue``, bounded depth 40). ``make model``.
+     -
+     - met, proofs bounded
+   * - Shadowed registers change only at start of frame.
+     - Interface: Configuration and shadowing
+     - ``unit/csr`` (the committed set and the contexts change only at an allocation), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact).
+     -
+     - met, but no concurrent assertion in the RTL states it
+   * - Corner cases: stagger 0 and 64.
+     - Interface: Input stream
+     - ``stagger_0``, ``stagger_64``, ``cut_3840``, ``max_stagger8_dense``, cover points ``stagger_0`` and ``stagger_max``.
+     -
+     - met
+   * - Corner case: both exposures clipped.
+     - Datapath: Merge
+     - ``clip_both``, cover point ``both_clipped``.
+     -
+     - met
+   * - Corner case: a global offset entirely outside the frame.
+     - Datapath: Temporal filter
+     - ``tnr_offsets``, ``unit/tnr``, cover point ``tnr_offset_outside``.
+     -
+     - met
+   * - Corner case: a frame cut short, then a good one.
+     - Interface: Errors
+     - ``cut_frame``, ``cut_3840``, cover points ``frame_cut_then_good`` and ``snr_flush_cut``.
+     -
+     - met
+   * - Corner case: ``SLVERR`` on a reference read.
+     - Interface: Errors
+     - ``ref_rerr``, ``unit/tnr``, cover point ``slverr_ref_read``.
+     -
+     - met
+
+Sign-off
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 30 12 16
+
+   * - Requirement
+     - Specification
+     - Checks
+     - Figure
+     - Status
+   * - Lint with Verilator ``-Wall`` and slang on each build, every waiver with a reason.
+     - README: Build and test
+     - ``make lint``. Both waivers of ``lint/verilator.vlt`` and the 16 inline waivers of the RTL carry a reason.
+     -
+     - met
+   * - Yosys finds no unintended latch, loop, undriven or multiply driven net.
+     - README: Build and test
+     - ``make elab``.
+     -
+     - met
+   * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
+     - Test plan: Code coverage
+     - ``make coverage``, which fails below 90% or on a missed cover point. ``dv/coverage_waivers.txt`` holds no waiver.
+     - 98.5% lines, 99.4% branches, 19 of 19 cover points (``make coverage``)
+     - met
+   * - Formal proofs of ordering, ownership and progress where the block has them.
+     - Formal verification
+     - ``make formal``.
+     - unbounded for ``inu_fifo`` and ``inu_csr_ctx``, depths 24, 20 and 40 for the rest
+     - met, with the bounds of the formal note
+   * - 30 one-line mutants, each killed or proved equivalent, at most two waived.
+     - Mutants
+     - ``make mutants``.
+     - 25 killed, 4 equivalent, 1 waived (``make mutants``)
+     - met
+   * - Model check of the ring and reference ordering.
+     - Model check of the memory ordering rules
+     - ``make model``, outside CI.
+     -
+     - met, at the sizes of the model-check note
+   * - Every unit routed with no DRC violation and no negative slack at both corners.
+     - README: Layout
+     - ``make pnr``.
+     -
+     - missed, because no unit has a complete layout
+   * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
+     - README: Measured results
+     - ``make gls`` runs the reset check only.
+     - 14 of 14 control outputs known (``make gls``)
+     - missed, because no top-level case has run on the netlist
+   * - CI within half an hour.
+     - README: Build and test
+     - ``.ci/run``.
+     - 1,018 s on two cores
+     - met
+   * - A release has every feature and no known data corruption or hang.
+     - Known issues
+     - None.
+     -
+     - missed, because a possible hang of the ring release walk is open
+
+Design review
+-------------
+
+Each fault of the design review names the run that must cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Fault
+     - Checks
+     - Status
+   * - R1. Reference read ahead of the previous frame's write response.
+     - ``tnr_offsets`` (DY = +64 on 64x16 frames) and ``tnr_static`` (DY = 0 on 64x8 frames), write responses 450 cycles late, output exact. The memory model fails a read ahead of a pending write response. Assertion ``read_after_write_response`` of ``inu_tnr_rd``. ``unit/tnr`` section ``r1`` (64x8 frames at DY = +64 and 0).
+     - met. Frames of four rows or fewer are outside the ``HEIGHT`` range.
+   * - R2. A late unit takes the next frame's settings.
+     - ``regs_b2b``, ``unit/csr``.
+     - met
+   * - R3. Stored reference decoded with the wrong settings.
+     - ``comp_change``, ``width_change``, ``tnr_bypass``, ``unit/tnr``.
+     - met
+   * - R4. Frame pairing by queue order never recovers.
+     - ``missing_short``, ``missing_long``, ``enable_between``.
+     - met
+   * - R5. Single dropped beats misalign the join.
+     - ``stall_overflow``, ``stall_mem_overflow``.
+     - met
+   * - R6. Short FIFO waits add up at a cut frame.
+     - ``cut_3840`` (stagger 0, dense, exact after the cut, peak below ``MAX_WIDTH``).
+     - met, peak 1,952 beats (``make test``)
+   * - R7. Statistics finishing outlasts small frames, and the lock races publication.
+     - ``stats_b2b``, ``stats_lock``, ``unit/stat``.
+     - met
+   * - R8. Ring slots sized from the stagger alone.
+     - ``max_stagger8_dense``.
+     - met
+   * - R9. Two 3840 exposures exceed the input port at 4K60.
+     - ``bw_4k60``, ``bw_3840_dense``, and the known-issues list.
+     - met
+   * - S1 to S5 of the second review.
+     - ``lost_short_tall``, ``tnr_moving``, ``snr_edges``, ``noise_highlight``, ``noise_knee``, ``tnr_motion_highlight``, ``cut_frame``, ``width_change_ring``, ``lost_short_many``.
+     - met
+
+Gaps
+----
+
+- The DRAM layout of the interface note (slot and row addresses, bit packing, the strobes of a line's last burst and the zero fill past its last pixel) is checked only for consistency, because data read back must equal the data written. ``unit/stg`` checks that ring writes fall in the 128 slots at the specified pitch, and nothing compares reference addresses or packed words with the layout.
+- No top-level case programs linearization knots other than the reset set, so the path from the ``PWL_L`` and ``PWL_S`` registers to the pixels is covered only in pieces (``unit/csr`` for the registers, ``unit/rx`` for the conditioning).
+- The invariant that shadowed registers change only at start of frame has no concurrent assertion in the RTL.
+- Arbitration by deadline is checked only by the read wait bound of the ``inu_mem`` proof, which is bounded at depth 20.
+- The bandwidth runs are two frames of 24 lines each, and the reference read stream runs only in the second frame.
+- Build parameters are tested at the ends of their ranges and at the default, not in between.
