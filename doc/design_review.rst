@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review of the plan added five cases. Every fault below is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
+The plan was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through the plan. A second review of the plan added five cases. Every fault below is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
 
 First review
 ------------
@@ -17,11 +17,11 @@ First review
    * - R1. A 64x8 frame with DY = +64 reads a reference row about 150 cycles after the previous frame wrote it, ahead of the write response, and gets stale data. The same at DY = 0 on frames of four rows or fewer.
      - high
      - A read of reference row r waits until every burst of rows 0 to r of the writing frame has its write response.
-     - ``tnr_offsets`` and ``tnr_static`` (DY = +64 and 0 on 64x8 frames, write responses 450 cycles late), the memory model's check that no read passes a pending write response, and the R1 scenarios of the ``inu_tnr`` unit test
+     - ``tnr_offsets`` (DY = +64 on 64x16 frames) and ``tnr_static`` (DY = 0 on 64x8 frames), both with write responses 450 cycles late, the memory model's check that no read passes a pending write response, the ``read_after_write_response`` assertion of ``inu_tnr_rd``, and the R1 scenarios of the ``inu_tnr`` unit test (64x8 frames at DY = +64 and 0). Frames of four rows or fewer are below the smallest ``HEIGHT``.
    * - R2. At 64x8 and stagger 0 the join starts a frame after the next long start of frame has committed new settings, so the merge scales frame f by frame f+1's ratio.
      - high
      - Three frame contexts, allocated at each long start of frame, the index carried on every beat.
-     - ``regs_b2b`` (settings changed on each of eight back-to-back frames)
+     - ``regs_b2b`` (settings changed on each of eight back-to-back frames) and the ``inu_csr`` unit test (the committed set and the contexts change only at an allocation)
    * - R3. An auto-exposure change of the noise model decodes a static reference with the wrong compander, leaving a bias of about 0.7 sigma. A WIDTH change reads the wrong rows.
      - high
      - Each reference buffer keeps the settings it was written with. Decoding and the difference use them. A change of WIDTH, HEIGHT or base bypasses the filter.
@@ -37,7 +37,7 @@ First review
    * - R6. At 3840 and stagger 0 the round trip of a cut frame's last line and the two-row flush together overflow a 2,048-beat short FIFO.
      - high
      - Long-first order is required, and the short FIFO holds ``MAX_WIDTH`` beats.
-     - ``cut_3840`` (exact match after the cut, no overflow, ``SFIFO_PEAK`` read back and below ``MAX_WIDTH``; 1,952 beats in the last run)
+     - ``cut_3840`` (exact match after the cut, no overflow, ``SFIFO_PEAK`` read back and below ``MAX_WIDTH``; 1,952 beats in ``make test``)
    * - R7. Dividing 144 zone sums at the end of a frame outlasts tiny frames, and a lock set during the divide lets a half-read bank be replaced.
      - medium
      - Banks publish at the end of frame with no finishing pass, valid bits clear on first touch, averages divide on read, the lock is checked at publish time.
@@ -69,7 +69,7 @@ Second review
    * - S2. At ratio 16 the merged noise above the knee is at least four times the single curve's sigma, so static highlights look like motion, or real motion in the long region leaves trails.
      - medium
      - A second difference scale for the temporal and spatial filters, interpolated from the pixel's code across ``NR_CKNEE`` with slope ``NR_CSLOPE``.
-     - ``tnr_moving`` and ``snr_edges`` check the interpolated scale bit for bit. No run measures the noise effect in highlights.
+     - ``tnr_moving`` and ``snr_edges`` check the interpolated scale bit for bit. ``noise_highlight`` and ``noise_knee`` measure the temporal noise reduction above and across the knee at ratio 16, and ``tnr_motion_highlight`` the blend factor of moving and still pixels above the knee.
    * - S3. With the spatial filter off, a frame cut short has no beat left to carry end of frame and its error flag, and its context is never freed.
      - high
      - The join holds the last beat of each line until the next marker shows whether it ends the frame, or releases it at once on line ``HEIGHT`` - 1.
