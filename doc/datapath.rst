@@ -75,7 +75,7 @@ A settings set holds g = ``COMP_G`` (Q8.8, 2 or more), o = ``COMP_O``, c0 = ``CO
    C(x) = clamp(isqrt(((g · x) >> 8) + o) - c0, 0, 4095)
    E(c) = min((max((c + c0)² + (c + c0) - o, 0) · gi + 2^15) >> 16, 2^20 - 1)
 
-isqrt is the floor of the square root. For a merged-domain noise model σ² = a·x + b and a code step of q sigma, firmware writes g = round(256 · 4 / (q² · a)), o = round(4·b / (q² · a²)), c0 = isqrt(o) and gi = round(2^24 / g). We use q = 0.5 in most tests. The temporal-noise run uses q = 0.35, because re-quantizing the reference in every frame at q = 0.5 costs about 0.2 of the noise-reduction ratio, which leaves the model at 2.40 to 2.44 against the target of 2.4.
+isqrt is the floor of the square root. For a merged-domain noise model σ² = a·x + b and a code step of q sigma, firmware writes g = round(256 · 4 / (q² · a)), o = round(4·b / (q² · a²)), c0 = isqrt(o) and gi = round(2^24 / g). We use q = 0.5 in most tests. The temporal-noise runs (``noise_tnr``, ``noise_highlight``, ``noise_knee`` and ``tnr_motion_highlight``) use q = 0.35, because re-quantizing the reference in every frame at q = 0.5 costs about 0.2 of the noise-reduction ratio, which leaves the reference model at the edge of the target of 2.4.
 
 Scale selection
 ---------------

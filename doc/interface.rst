@@ -1,7 +1,7 @@
 Inuvik-ISP interface
 ====================
 
-Inuvik-ISP takes the long and short exposures of a staggered-HDR Bayer sensor on one AXI4-Stream port, keeps the long exposure's leading lines in a DRAM ring, merges the two exposures and filters the result in time and space. The merged, filtered frame leaves as 20-bit linear Bayer at two pixels a clock. This note gives everything that can be seen at the ports and registers. The arithmetic of every pixel stage is in the datapath note (``doc/datapath.rst``), and the units behind the ports are in ``doc/architecture.rst``.
+Inuvik-ISP takes the long and short exposures of a staggered-HDR Bayer sensor on one AXI4-Stream port, keeps the long exposure's leading lines in a DRAM ring, merges the two exposures and filters the result in time and space. The merged, filtered frame leaves as 20-bit linear Bayer at two pixels a clock. This note gives everything that can be seen at the ports and registers. The arithmetic of every pixel stage is in the datapath note, and the units behind the ports are in the architecture note.
 
 Build parameters
 ----------------
@@ -279,7 +279,7 @@ Addresses are byte offsets. Unlisted addresses return ``PSLVERR`` with read data
      - ``CLIP``
      - ``CLIP_L`` [13:0], raw long code from which the long exposure counts as clipped
      - 13:0
-     - 2^``IN_BITS`` - 1
+     - 2^\ ``IN_BITS`` - 1
      - RW
      - yes
    * - 0x090
@@ -291,14 +291,14 @@ Addresses are byte offsets. Unlisted addresses return ``PSLVERR`` with read data
      - yes
    * - 0x094
      - ``RATIO_SQ``
-     - ratio squared, Q10.8, written by firmware as round(``RATIO``^2 / 256)
+     - ratio squared, Q10.8, written by firmware as round(``RATIO`` · ``RATIO`` / 256)
      - 17:0
      - 256
      - RW
      - yes
    * - 0x098
      - ``KNEE``
-     - ``KNEE`` [15:0] (linear long value), ``KNEE_LOG2`` [19:16] (blend width is 2^``KNEE_LOG2``, values below 8 act as 8)
+     - ``KNEE`` [15:0] (linear long value), ``KNEE_LOG2`` [19:16] (blend width is 2^\ ``KNEE_LOG2``, values below 8 act as 8)
      - 
      - 0xC000, 12
      - RW

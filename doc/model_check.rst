@@ -115,8 +115,8 @@ The checks are that a reference read never returns data older than the last writ
 
 Test faults, applied to copies: no read gating (fault 1, caught as a stale read in 11 steps, which is review case R1), and a frame after a bad frame that does not bypass (fault 2, caught as a deadlock, because its gated read waits for rows that were never written).
 
-What the writer had to decide
------------------------------
+Points the models decide
+------------------------
 
 The specification leaves these points open. Each model takes the choice below, and the specification should state it.
 

@@ -10,7 +10,7 @@ The table
 
 ``dv/mutants/mutants.tsv`` holds one row per fault: unit, kind (control or data), file, line, old text, new text and the test that must catch it. The test is one name of the test runner, matched exactly: ``unit/stg`` is the ``tb_inu_stg`` testbench alone, not the other testbenches of that folder. Every row names the unit testbench of its unit. That is the cheapest test for every row, because a unit testbench builds in a fraction of the time of the top and runs in seconds, and it kills every row that is not proved equivalent or waived. For the inu_stg rows it is the full testbench, which kills rows 5 to 7 alone. The copy is built with the options of the unit builds of ``make test``, without coverage, and every copy shares one object cache (``build/ccache``) where ccache is installed. It was committed before the first run. Later draws only add rows, and a row leaves the table only when its line is gone or its mutant does not build.
 
-``scripts/mutants.py draw`` chose the lines. For every unit it lists the RTL lines that can carry a fault, which excludes comments, declarations, directives, assertions and lines that no operator changes. The fault of a line is the first operator of a fixed list that matches it, applied once (``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, ``!`` and ``~`` dropped, ``&`` and ``|`` swapped). On a nonblocking assignment only the right-hand side is changed. A line counts as control when it names a handshake, counter, state, flag or pointer signal, and as data otherwise. ``shuf`` with a fixed random source then picks half of each unit's share from its control lines and half from its data lines. The shares are four rows for inu_rx, inu_stg, inu_mrg, inu_tnr, inu_snr and inu_csr, and three for inu_mem and inu_stat.
+``scripts/mutants.py draw`` chose the lines. For every unit it lists the RTL lines that can carry a fault, which excludes comments, declarations, directives, assertions and lines that no operator changes. The fault of a line is the first operator of a fixed list that matches it, applied once (``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, ``!`` and ``~`` dropped, ``&`` and ``|`` swapped). On a nonblocking assignment only the right-hand side is changed. A line counts as control when it names a handshake, counter, state, flag or pointer signal, and as data otherwise. ``shuf`` with a fixed random source then picks half of each unit's share from its control lines and the rest from its data lines, rounding the control half up, so a share of three takes two control lines. The shares are four rows for inu_rx, inu_stg, inu_mrg, inu_tnr, inu_snr and inu_csr, and three for inu_mem and inu_stat.
 
 Lines move as the RTL changes, so the script finds a row's line again by its old text, compared with whitespace collapsed. Where the text occurs more than once, the occurrence nearest to the recorded line number is taken. Each result line prints the line number that was used.
 

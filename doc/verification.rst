@@ -7,7 +7,7 @@ Environment
 -----------
 
 - ``dv/model``: the fixed-point NumPy model (``inu_model.py``), the float64 model of the same algorithms (``inu_float.py``), the scene generator (gradients, step edges, moving rectangles, Poisson-Gaussian noise on fixed seeds), the case generator and the target measurements.
-- ``dv/tests/cases``: one JSON file per test case, written by hand. The generator expands it into ``stim.txt`` and ``expect.txt`` in the build folder.
+- ``dv/tests/cases``: one JSON file per test case, kept in the repository and not generated. The generator expands it into ``stim.txt`` and ``expect.txt`` in the build folder.
 - ``dv/tb``: the testbench top ``tb_top``, the stream BFM, the AXI4 slave memory model, the APB BFM, the scoreboard and the cycle watchdog.
 - ``dv/unit``: unit testbenches of the hardest units.
 
