@@ -13,7 +13,7 @@ Features and cases
    * - Feature
      - Cases
      - Cover points
-   * - Plain path through the ring, all shipped builds
+   * - Plain path through the ring, the default build and both test builds
      - ``smoke``, ``smoke_1280_10_8``, ``smoke_4096_14_64``, ``strip_3840``
      -
    * - Stagger from 0 to ``MAX_STAGGER``
