@@ -114,9 +114,14 @@ Function
      - met
    * - A register header where software sees the block.
      - Interface: Register map
-     - ``sw/inu_regs.h``. ``unit/csr`` includes it through ``dv/unit/csr/gen_regs_svh.py``, so an address, mask or reset value that disagrees with the RTL fails.
+     - ``sw/inu_regs.h``. ``unit/csr`` includes it through ``dv/unit/csr/gen_regs_svh.py``, so an address, mask or reset value that disagrees with the RTL fails. For this table the header was also compared field by field with the register map of the interface note, and the two agree.
      -
      - met
+   * - Where requests meet on one address or resource, the interface states the outcome or that the order is free.
+     - Interface: Requests that meet
+     - ``unit/csr`` (a pending write and a rewrite of ``APPLY`` in a commit cycle, a counter write at an increment, a set and a clear of one interrupt bit, an allocation with no free context). ``unit/stat`` (hits on one bin in consecutive cycles, a read in the publish cycle). ``make formal`` (``inu_csr_ctx``, error events in the allocation cycle). The ring and reference rows through the memory model, ``unit/stg`` (``cut_half_read``, ``ring_full_start``) and ``make model``.
+     -
+     - met, except a write of ``SFIFO_PEAK`` in the cycle of a new peak, which no test places on that cycle
    * - One 450 MHz clock for pixels, AXI and APB.
      - Architecture
      - ``make synth`` (slow corner, before placement). ``make pnr`` for the layout.
@@ -367,3 +372,4 @@ Gaps
 - Arbitration by deadline is checked only by the read wait bound of the ``inu_mem`` proof, which is bounded at depth 20.
 - The bandwidth runs are two frames of 24 lines each, and the reference read stream runs only in the second frame.
 - Build parameters are tested at the ends of their ranges and at the default, not in between.
+- No test writes ``SFIFO_PEAK`` in the cycle of a new peak, one of the collisions that the interface states.
