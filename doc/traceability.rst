@@ -3,7 +3,7 @@ Requirements traceability
 
 Every requirement of the block is listed below with the part of the specification that makes it precise, the checks that cover it and the figure those checks measured. A test case name refers to ``dv/tests/cases`` and runs under ``make test``. A name of the form ``unit/...`` is a unit testbench of ``dv/unit`` and also runs under ``make test``. Cover points are those of the test plan, counted by ``make coverage``.
 
-A row is met only where a check that can fail covers it and that check is in the suite. A row that is partly covered says what is missing. Figures of ``make synth``, ``make coverage``, ``make formal``, ``make mutants``, ``make model`` and ``make gls`` are those of the results table in the README and were not measured again for this table. The figures of ``noise_tnr``, ``accuracy``, ``cut_3840``, ``bw_4k60`` and ``bw_3840_dense`` were measured again by the test runner of ``make test`` and agree with the README.
+A row is met only where a check that can fail covers it and that check is in the suite. A row that is partly covered says what is missing. Figures of ``make synth``, ``make coverage``, ``make formal``, ``make mutants``, ``make model`` and ``make gls`` are those of the results table in the README and were not measured again for this table. The figures of ``noise_tnr``, ``accuracy``, ``cut_3840``, ``bw_4k60`` and ``bw_3840_dense`` were measured again by the test runner of ``make test`` and agree with the README and the design review.
 
 Function
 --------
