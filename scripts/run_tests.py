@@ -310,10 +310,13 @@ def selected(name, pattern, exact=()):
 
 
 def fingerprint(args):
-    """Hash of everything a run depends on: sources, testbenches, cases, scripts and options."""
+    """Hash of everything a run depends on: sources, testbenches, cases, scripts, the macro
+    models, the shipped builds and the options."""
     digest = hashlib.sha256(f"coverage={args.coverage}".encode())
-    for part in ("rtl", "dv", "sw", "scripts"):
-        for path in sorted(glob.glob(os.path.join(ROOT, part, "**", "*"), recursive=True)):
+    for part in ("rtl", "dv", "sw", "scripts", "syn/sim", "Makefile"):
+        top = os.path.join(ROOT, part)
+        paths = [top] if os.path.isfile(top) else glob.glob(os.path.join(top, "**", "*"), recursive=True)
+        for path in sorted(paths):
             if os.path.isfile(path) and "__pycache__" not in path:
                 digest.update(os.path.relpath(path, ROOT).encode() + b"\0")
                 with open(path, "rb") as f:
