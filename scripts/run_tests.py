@@ -289,14 +289,37 @@ def run_model_test(timeout):
 
 
 def load_known():
+    """{test name: expected failure text} from the known-issues list. A line is 'test | text |
+    reason', and the text must appear in the reason of the test's FAIL line."""
     known = {}
     if os.path.exists(KNOWN):
-        for line in open(KNOWN):
-            line = line.strip()
-            if line and not line.startswith("#"):
-                parts = line.split(None, 1)
-                known[parts[0]] = parts[1] if len(parts) > 1 else ""
+        with open(KNOWN) as f:
+            for number, line in enumerate(f, 1):
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                where = f"{os.path.relpath(KNOWN, ROOT)} line {number}"
+                parts = [p.strip() for p in line.split("|", 2)]
+                if len(parts) != 3 or not all(parts) or " " in parts[0]:
+                    raise ValueError(f"{where}: expected 'test | failure text | reason'")
+                if parts[0] in known:
+                    raise ValueError(f"{where}: {parts[0]} is listed twice")
+                known[parts[0]] = parts[1]
     return known
+
+
+def load_known_or_none():
+    try:
+        return load_known()
+    except (OSError, ValueError) as e:
+        with print_lock:
+            print(f"FAIL {e}", flush=True)
+        return None
+
+
+def expected_failure(r, known):
+    """A listed test that failed for the listed cause. Another cause is a failure."""
+    return not r.ok and r.name in known and known[r.name] in r.reason
 
 
 def selected(name, pattern, exact=()):
@@ -378,7 +401,7 @@ def run_all(args, jobs):
     # Every build and run is one job of the pool, and a build compiles on one core, which keeps
     # all cores busy without oversubscribing them. The builds of the top go first because they
     # take longest, and each one's cases follow as soon as it is done.
-    known = load_known()
+    known = load_known_or_none() or {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         pending = {pool.submit(build_top, p, args.coverage, 1, args.timeout): ("build", key)
                    for key, p in builds.items()}
@@ -427,7 +450,7 @@ def main():
 
     results = load_results(key) if args.reuse and full else None
     if results is not None:
-        known = load_known()
+        known = load_known_or_none() or {}
         print(f"verdicts and coverage of the last run on this tree ({os.path.relpath(BUILD, ROOT)}/{RESULTS})")
         for r in results:
             report(r, known)
@@ -436,10 +459,22 @@ def main():
         if full:
             save_results(results, key)
 
-    known = load_known()
+    # A list that cannot be read fails the run, and so does a line that names no test of a
+    # full run.
+    known = load_known_or_none()
+    if known is None:
+        results.append(Result("known_issues", False, 0.0, "known-issues list not readable"))
+        known = {}
+    elif full:
+        names = {r.name for r in results}
+        for name in sorted(set(known) - names):
+            results.append(Result("known_issues", False, 0.0, f"{name} is listed but is no test"))
     passed = sum(1 for r in results if r.ok)
-    xfail = [r for r in results if not r.ok and r.name in known]
-    failed = [r for r in results if not r.ok and r.name not in known]
+    xfail = [r for r in results if expected_failure(r, known)]
+    failed = [r for r in results if not r.ok and not expected_failure(r, known)]
+    for r in results:
+        if r.ok and r.name in known:
+            print(f"note: {r.name} passes but is listed in {os.path.relpath(KNOWN, ROOT)}")
 
     coverage_ok = True
     if args.report:
@@ -460,13 +495,15 @@ def main():
 def report(r, known):
     if r.ok:
         tag = "PASS"
-    elif r.name in known:
+    elif expected_failure(r, known):
         tag = "XFAIL"
     else:
         tag = "FAIL"
     text = f"{tag} {r.name} {r.seconds:.1f}s"
     if r.reason:
         text += f": {r.reason}"
+    if tag == "FAIL" and r.name in known:
+        text += f" (known issue expects '{known[r.name]}')"
     if not r.ok and r.log:
         text += f" (log {os.path.relpath(r.log, ROOT)})"
     with print_lock:
