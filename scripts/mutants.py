@@ -14,8 +14,12 @@ import os
 import re
 import shutil
 import subprocess
+import signal
 import sys
 import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import end_all, run_group  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -195,16 +199,13 @@ def prove(row, verdict, gate):
     cfg = os.path.join(out, "proof.eqy")
     open(cfg, "w").write(text)
     env = dict(os.environ, TMPDIR="/tmp")
-    try:
-        p = subprocess.run(["eqy", "-f", "-j", "2", "proof.eqy"], cwd=out, capture_output=True,
-                           text=True, timeout=EQY_TIMEOUT, env=env)
-    except FileNotFoundError:
+    code, log = run_group(["eqy", "-f", "-j", "2", "proof.eqy"], out, EQY_TIMEOUT, env)
+    if code == 127 and log.startswith("cannot run"):
         return False, "eqy not found"
-    except subprocess.TimeoutExpired:
+    if code is None:
         return False, "eqy timed out"
-    log = p.stdout + p.stderr
     open(os.path.join(out, "eqy.log"), "w").write(log)
-    if p.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", log):
+    if code == 0 and re.search(r"DONE \(PASS, rc=0\)", log):
         return True, f"proved by {verdict['proof']}"
     last = [l for l in log.splitlines() if l.strip()][-1:] or ["no output"]
     return False, f"eqy did not prove it ({last[0].strip()[:120]})"
@@ -236,13 +237,11 @@ def run_one(row):
     row["at"] = num
     # The copy shares the object cache of the tree, so unchanged C++ files are not compiled again.
     env = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"))
-    try:
-        p = subprocess.run([sys.executable, "scripts/run_tests.py", "--test", row["test"],
-                            "--jobs", "1"], cwd=out, capture_output=True, text=True,
-                           timeout=TIMEOUT, env=env)
-    except subprocess.TimeoutExpired:
+    # On a time-out the runner gets SIGTERM first, so that it ends the groups of its own builds.
+    code, text = run_group([sys.executable, "scripts/run_tests.py", "--test", row["test"], "--jobs", "1"],
+                           out, TIMEOUT, env, grace=10)
+    if code is None:
         return row, "timeout (not a kill)"
-    text = p.stdout + p.stderr
     m = re.search(r"^(\d+) passed, (\d+) failed", text, re.M)
     if not m or int(m.group(1)) + int(m.group(2)) == 0:
         return row, "no result (not a kill)"
@@ -308,6 +307,8 @@ def main():
     ap.add_argument("--units", default=",".join(UNITS))
     ap.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = ap.parse_args()
+    signal.signal(signal.SIGTERM, end_all)
+    signal.signal(signal.SIGINT, end_all)
     units = [u for u in args.units.split(",") if u]
     if args.action == "draw":
         draw(units)

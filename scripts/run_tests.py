@@ -9,6 +9,7 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -44,18 +45,68 @@ class Result:
         self.name, self.ok, self.seconds, self.reason, self.log = name, ok, seconds, reason, log
 
 
+# PROCESS GROUPS
+# Every child leads a process group of its own, so that a time-out ends the compilers and
+# simulators below it as well. The groups are then out of reach of the terminal's interrupt,
+# so an interrupt or a termination of the runner ends every live group itself.
+live_groups = set()
+groups_lock = threading.Lock()
+stopping = False
+
+
+def end_all(signum, frame):
+    global stopping
+    with groups_lock:
+        stopping = True
+        for pid in live_groups:
+            try:
+                os.killpg(pid, signal.SIGKILL)
+            except OSError:
+                pass
+    os._exit(128 + signum)
+
+
+def run_group(cmd, cwd, timeout, env=None, grace=0):
+    """Runs a command in a process group of its own and returns (exit code or None on timeout,
+    output). On a time-out the whole group is killed, after SIGTERM and grace seconds if grace
+    is set, so that a runner below can end its own groups first."""
+    with groups_lock:
+        if stopping:
+            return 127, "runner is stopping\n"
+        try:
+            p = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                 text=True, errors="replace", env=env, start_new_session=True)
+        except OSError as e:
+            return 127, f"cannot run {cmd[0]}: {e}\n"
+        live_groups.add(p.pid)
+    try:
+        text, _ = p.communicate(timeout=timeout)
+        return p.returncode, text
+    except subprocess.TimeoutExpired:
+        if grace:
+            try:
+                os.killpg(p.pid, signal.SIGTERM)
+                p.wait(grace)
+            except (OSError, subprocess.TimeoutExpired):
+                pass
+        try:
+            os.killpg(p.pid, signal.SIGKILL)
+        except OSError:
+            pass
+        try:
+            text, _ = p.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            text = "output not collected: a process outside the group holds it\n"
+        return None, text or ""
+    finally:
+        with groups_lock:
+            live_groups.discard(p.pid)
+
+
 def run(cmd, cwd, log, timeout, env=None):
     """Runs a command, appends its output to log, returns (exit code or None on timeout, text)."""
     start = time.time()
-    try:
-        p = subprocess.run(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                           text=True, errors="replace", timeout=timeout, env=env)
-        code, text = p.returncode, p.stdout
-    except subprocess.TimeoutExpired as e:
-        out = e.stdout or b""
-        code, text = None, out.decode(errors="replace") if isinstance(out, bytes) else out
-    except OSError as e:
-        code, text = 127, f"cannot run {cmd[0]}: {e}\n"
+    code, text = run_group(cmd, cwd, timeout, env)
     with open(log, "a") as f:
         f.write(f"$ {' '.join(cmd)}   (in {cwd}, {time.time() - start:.1f} s)\n{text}\n")
     return code, text
@@ -440,6 +491,8 @@ def main():
     ap.add_argument("--build-dir", default="", help="build folder instead of build/tb")
     args = ap.parse_args()
     args.coverage |= args.report
+    signal.signal(signal.SIGTERM, end_all)
+    signal.signal(signal.SIGINT, end_all)
     global BUILD
     if args.build_dir:
         BUILD = os.path.abspath(args.build_dir)
