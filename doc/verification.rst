@@ -74,3 +74,29 @@ Builds and runs
 ``make test`` builds the top once for every set of build parameters that a case names, and every case with those parameters runs on that build. Every unit testbench found in ``dv/unit`` (a ``tb_*.sv`` file with its file list) is built and run as well, and a new case or testbench is picked up without a change to the scripts. All builds have assertions on and Verilator line and user coverage, so the same run gives the verdicts and the coverage data that ``make coverage`` reports on.
 
 The runner keeps as many jobs going as the process has cores, and each build compiles on one core. The builds of the top go first because they take longest, and the cases of a build start when it is done. The unit testbenches run for seconds, so their C++ is compiled without optimization, and their loops are unrolled only up to 16 iterations, because Verilator's unroller otherwise spends two minutes on the loops of the ``tb_inu_stg`` memory model. Where ccache is installed, every build goes through it with its cache in ``build/ccache``. The Verilator runtime and the precompiled headers are then compiled once, and the mutant copies reuse them.
+
+Every command of the runner starts in a process group of its own. A build or run past its time-out is ended with its whole group, so the compilers and simulators below it do not outlive it. When the runner itself is interrupted or terminated, it ends every group that it started. The mutant runner starts each test run the same way and sends it SIGTERM before SIGKILL, so the runner below can end its own groups first.
+
+Macro tilings
+-------------
+
+Synthesis builds the RAM wrappers with ``INU_ASAP7_MACROS``, which maps every array past 4,096 bits to ASAP7 macros, while the simulations run the wrappers' behavioural models. ``make lint`` and ``make elab`` therefore also read each shipped build with ``INU_ASAP7_MACROS`` and the macro models of ``syn/sim/fakeram_models.sv``. Yosys keeps the macros as black boxes there and fails if none is instantiated.
+
+The unit testbench ``dv/unit/ram_tiling`` checks the tilings by simulation. Its ``pre.py`` elaborates the builds named by ``BUILDS`` in the Makefile with slang, collects the depth and width of every tiled wrapper, and fails if a wrapper past the threshold has no tiling of its own shape. The testbench then checks the tiling of every distinct shape on the macro models, together with two cases that no build uses: a one-port RAM below the threshold and a register file folded over two rows of macros. Each checker does the following:
+
+- It writes a word to every address and reads it back, then does the same with the complement. The word carries the address in its low bits and a hash of the address above them, so aliased addresses and swapped data columns both show.
+- A one-port checker reads, rewrites, idles and reads again at every address. The read word must stay on the output until the next read, although the macro output is undefined after a write or an idle cycle (the models give random data there).
+- A register-file checker reads the address written in the same cycle, which must return the old word, and the address written in the cycle before, which must return the new one.
+- It then runs 20,000 cycles of random traffic against its own copy of the array.
+
+Expected words come from the pattern or from the checker's copy, never from the wrapper. ``make test`` runs the testbench with the other unit testbenches, and ``make tiling`` runs it alone. Note that a consistent permutation of the address bits of a one-port RAM whose depth fills its macros is no fault that a test can see. It shows only where the permuted address leaves the macro rows that exist.
+
+Known failures
+--------------
+
+A test that fails and stays in the suite is listed in ``dv/tests/known_issues.txt``, one line each with three fields separated by ``|``: the test name, the text of its expected failure, and the reason. The text must be part of the reason that the runner prints on the test's ``FAIL`` line, such as the first ``TEST FAILED`` line of the testbench or the first line of a build error. The form is ``test | failure text | reason``.
+
+- A listed test that fails with that text is reported as ``XFAIL`` and does not fail the run.
+- A listed test that fails for another reason is reported as ``FAIL``, together with the text that was expected, so a second fault in the same case is not hidden.
+- A listed test that passes is noted, so that its line can be removed.
+- A line without the three fields, or one that names no test of a full run, fails the run.
