@@ -271,12 +271,12 @@ Sign-off
      - Status
    * - Lint with Verilator ``-Wall`` and slang on each build, every waiver with a reason.
      - README: Build and test
-     - ``make lint``. Both waivers of ``lint/verilator.vlt`` and the 16 inline waivers of the RTL carry a reason.
+     - ``make lint``, on each build with behavioural RAMs and again with the RAM wrappers mapped to ASAP7 macros. The three waivers of ``lint/verilator.vlt`` and the 16 inline waivers of the RTL carry a reason.
      -
      - met
    * - Yosys finds no unintended latch, loop, undriven or multiply driven net.
      - README: Build and test
-     - ``make elab``.
+     - ``make elab``, on each build with behavioural RAMs and again with the ASAP7 macros as black boxes.
      -
      - met
    * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
