@@ -359,13 +359,12 @@ def load_known():
     return known
 
 
-def load_known_or_none():
+def load_known_or_empty():
+    """The list for the verdicts printed while the run goes on. main reports a broken list."""
     try:
         return load_known()
-    except (OSError, ValueError) as e:
-        with print_lock:
-            print(f"FAIL {e}", flush=True)
-        return None
+    except (OSError, ValueError):
+        return {}
 
 
 def expected_failure(r, known):
@@ -452,7 +451,7 @@ def run_all(args, jobs):
     # Every build and run is one job of the pool, and a build compiles on one core, which keeps
     # all cores busy without oversubscribing them. The builds of the top go first because they
     # take longest, and each one's cases follow as soon as it is done.
-    known = load_known_or_none() or {}
+    known = load_known_or_empty()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         pending = {pool.submit(build_top, p, args.coverage, 1, args.timeout): ("build", key)
                    for key, p in builds.items()}
@@ -503,7 +502,7 @@ def main():
 
     results = load_results(key) if args.reuse and full else None
     if results is not None:
-        known = load_known_or_none() or {}
+        known = load_known_or_empty()
         print(f"verdicts and coverage of the last run on this tree ({os.path.relpath(BUILD, ROOT)}/{RESULTS})")
         for r in results:
             report(r, known)
@@ -514,14 +513,19 @@ def main():
 
     # A list that cannot be read fails the run, and so does a line that names no test of a
     # full run.
-    known = load_known_or_none()
-    if known is None:
-        results.append(Result("known_issues", False, 0.0, "known-issues list not readable"))
+    listing = []
+    try:
+        known = load_known()
+    except (OSError, ValueError) as e:
         known = {}
-    elif full:
+        listing.append(Result("known_issues", False, 0.0, str(e)))
+    if full:
         names = {r.name for r in results}
         for name in sorted(set(known) - names):
-            results.append(Result("known_issues", False, 0.0, f"{name} is listed but is no test"))
+            listing.append(Result("known_issues", False, 0.0, f"{name} is listed but is no test"))
+    for r in listing:
+        report(r, known)
+    results += listing
     passed = sum(1 for r in results if r.ok)
     xfail = [r for r in results if expected_failure(r, known)]
     failed = [r for r in results if not r.ok and not expected_failure(r, known)]
