@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each line is a missed target, a test that fails, a feature not yet built or a weakness found by review, with its reason. Tests listed here stay in the suite. A test named in ``dv/tests/known_issues.txt`` is reported as an expected failure and does not fail CI.
+Each line is a missed target, a test that fails, a feature not yet built or a weakness found by review, with its reason. Tests listed here stay in the suite. A test named in ``dv/tests/known_issues.txt`` together with the text of its expected failure is reported as an expected failure when it fails with that text, and does not fail CI.
 
 Targets
 -------
@@ -40,6 +40,3 @@ Weaknesses
 - A reference write error that reaches the block after the next frame's first beat gives unfiltered rows in that frame instead of a bypass. The error is still counted and flagged.
 - The ring's release walk keeps one slot range per context. An unpaired long frame frees its context at once, so a context can be released again while its walk still waits behind the walks of lower contexts. The rest of the first range is then never freed, and the ring stays full until reset. The queue asserts against it (``release_not_stacked``), and the ring-reader model reaches that assertion in four cycles once its assumption on context reuse is removed. That model lacks the interface's timing rules, so whether legal traffic can reach the hang is not shown, and no test reaches it. It must be closed before release 1.0.
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (``doc/model_check.rst``).
-- A test named in ``dv/tests/known_issues.txt`` passes as an expected failure whatever made it fail, so a later mismatch in such a case would be hidden. The list is empty in this release.
-- ``make lint`` and ``make elab`` build the RAM wrappers without ``INU_ASAP7_MACROS``, so the macro tiling and its planner are checked only by ``make synth`` and by the tiling testbench ``syn/sim/tb_ram_tiling.sv``, which no make target runs.
-- On a time-out, ``scripts/run_tests.py`` ends only the process it started, so compiler processes below it can be left running.

@@ -43,9 +43,10 @@ The test command is `make lint elab test`, which `.ci/run` calls together with t
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` (with and without assertions) and slang on the three shipped builds |
-| `make elab` | Yosys elaboration of the three builds, fails on latches, loops, undriven or multiply driven nets |
-| `make test` | unit testbenches, model self-test and every top-level case of `dv/tests/cases` against the reference model, built with assertions and line coverage |
+| `make lint` | Verilator `-Wall` (with and without assertions) and slang on the default build and the two test builds, and again on each with the RAM wrappers mapped to the ASAP7 macro models |
+| `make elab` | Yosys elaboration of the three builds, with behavioural RAMs and with the ASAP7 macros as black boxes, fails on latches, loops, undriven or multiply driven nets |
+| `make test` | unit testbenches (the macro tiling testbench among them), model self-test and every top-level case of `dv/tests/cases` against the reference model, built with assertions and line coverage |
+| `make tiling` | the macro tilings of every RAM shape of the three builds on the ASAP7 macro models, against directed patterns and random traffic |
 | `make coverage` | line and branch figures and cover points from the last `make test` of the same tree (runs the tests if there is none) |
 | `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue (`doc/formal.rst`) |
 | `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (`doc/mutants.rst`) |
