@@ -116,7 +116,7 @@ The writer keeps a write-response pointer, the sequence number (slot index and a
 
 Each decision pushes a descriptor for the join, and the reader stalls while 16 descriptors wait. Read bursts leave through one request register, only while the read FIFO has room for a burst counted from both its fetch and its fill positions, and each burst pushes a tag (slot and context) with a last-burst flag. When the data of a flagged burst have returned, its slot is marked free. When the frame ends at the join while a line is half read, the flag of the newest tag is set, no further burst of that line is issued, and the release starts at the next line.
 
-A freed slot is marked in a table and the free pointer passes marked slots in order, one a cycle. A release walks its range of slots one a cycle, and the walks of several contexts go lowest context first. A context must not be released again while its walk is pending, which the queue asserts.
+A freed slot is marked in a table and the free pointer passes marked slots in order, one a cycle. A release marks only the first slot of its range, in a second table, and a third table flags the first line of every frame. The free pointer passes a slot marked as released and every following slot up to the first line of the next frame, one a cycle. Each release thus keeps its range in the slots themselves, so it is never lost when its context is taken again at once, and a range of no lines marks nothing. A released frame takes no further line, so its range always ends where the next frame begins.
 
 Freeing a bad or released line with its writes in flight is safe because the slot is taken again only after every write of its previous line has been answered. The writer holds only a few lines that wait for write responses, because its 16 write tags, 4 buffered bursts and 4 lines in the packer bound them to a few dozen, against 128 slots. Ring writes share one ID, so a new line's writes are performed after the old ones. The bad bits name a slot by its index and the write-response pointer is compared modulo 256, and both rely on the same bound.
 

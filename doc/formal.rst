@@ -69,7 +69,7 @@ The bounded proofs run on ``abc bmc3``, which checks the same number of steps as
      - no result after 5 minutes (earlier revision)
      - 15 s
 
-The yices times of ``inu_mem`` are from ``make formal`` with two jobs on two cores. The bitwuzla and boolector runs of ``inu_stg_queue`` were made before its last RTL change, on which yices took 73 s and ``abc bmc3`` 7 s. With the ``aw_fire`` fault of mutant row 9 in a copy of ``inu_mem``, both ``abc bmc3`` and ``smtbmc yices`` fail the safety proof at step 3 on ``w_pop_granted``. ``abc pdr`` does not converge on these harnesses (see below), so it runs only the unbounded FIFO and context proofs.
+The yices times of ``inu_mem`` are from ``make formal`` with two jobs on two cores. The bitwuzla and boolector runs of ``inu_stg_queue`` were made before its last RTL change, on which yices took 73 s and ``abc bmc3`` 7 s. After the release marks replaced the release walk in the queue, ``abc bmc3`` took 31 s at depth 40 in two parallel jobs on a shared machine, and the other engines were not run again. With the ``aw_fire`` fault of mutant row 9 in a copy of ``inu_mem``, both ``abc bmc3`` and ``smtbmc yices`` fail the safety proof at step 3 on ``w_pop_granted``. ``abc pdr`` does not converge on these harnesses (see below), so it runs only the unbounded FIFO and context proofs.
 
 What is left out
 ----------------
@@ -80,4 +80,5 @@ What is left out
 - Reads can wait without bound while the ring write stays urgent. This is the arbitration's intent, so the read wait bound excuses it rather than proving it away.
 - That each ring slot is read at most once per write belongs to the ring reader (``inu_stg_rd``), which is not in the harness. The queue harness assumes it.
 - The queue harness does not model the join. Frame ends and frame events are free, limited only to a valid head and a short-frame queue with room.
-- Settings copies of the contexts and the ring release walk ranges are not proved.
+- Settings copies of the contexts are not proved.
+- A ring slot counts as released when the free pointer passes it inside a released range, which the harness takes from the queue's own logic, so the proof does not check which slots a release covers. The ring reader pipeline model (``make model``) and the ``release_reuse`` case of the ``inu_stg`` unit testbench check that. The writer contract of the harness lets a line go only to a long frame that takes lines, as the ring writer does.

@@ -32,7 +32,7 @@ module inu_fv_stg_queue
 
   logic            slot_avail;
   logic [SeqW-1:0] alloc_seq;
-  logic            drop_lines_unused;
+  logic            drop_lines;
   logic            kill_open_unused;
   logic            head_valid;
   logic [CtxW-1:0] head_ctx_unused;
@@ -61,7 +61,7 @@ module inu_fv_stg_queue
       .done_seq_i      (done_seq_i),
       .slot_avail_o    (slot_avail),
       .alloc_seq_o     (alloc_seq),
-      .drop_lines_o    (drop_lines_unused),
+      .drop_lines_o    (drop_lines),
       .kill_open_o     (kill_open_unused),
       .head_valid_o    (head_valid),
       .head_ctx_o      (head_ctx_unused),
@@ -83,12 +83,13 @@ module inu_fv_stg_queue
   );
 
   // EVENTS ON THE TRACKED SLOT
-  // The release walk is internal, so its marks are taken from the queue.
+  // Releases are kept inside the queue, so a slot that the free pointer passes as released is
+  // taken from the queue.
   logic alloc_t;
   logic read_t;
   logic ret_t;
   logic skip_t;
-  logic walk_t;
+  logic rel_t;
   logic bad_t;
   logic done_step;
   logic sfq_push;
@@ -97,7 +98,7 @@ module inu_fv_stg_queue
   assign read_t = read_start_i && (look_seq_i[IdxW-1:0] == track_i);
   assign ret_t = ret_i && (ret_seq_i[IdxW-1:0] == track_i);
   assign skip_t = skip_i && (skip_seq_i[IdxW-1:0] == track_i);
-  assign walk_t = u_queue.walk_mark && (u_queue.walk_seq[IdxW-1:0] == track_i);
+  assign rel_t = u_queue.advance && u_queue.in_tail && (u_queue.free_idx == track_i);
   assign bad_t = (line_bad_i && (line_bad_seq_i[IdxW-1:0] == track_i)) ||
                  (rsp_bad_i && (rsp_bad_seq_i[IdxW-1:0] == track_i));
   assign sfq_push = (fev_i.kind == FEV_SHT_PAIR) || (fev_i.kind == FEV_SHT_ABSENT);
@@ -144,7 +145,7 @@ module inu_fv_stg_queue
       if (bad_t) begin
         bad_q <= 1'b1;
       end
-      if (ret_t || skip_t || walk_t) begin
+      if (ret_t || skip_t || rel_t) begin
         marked_q <= 1'b1;
       end
       if (read_t) begin
@@ -161,9 +162,9 @@ module inu_fv_stg_queue
   logic reader_ok;
   logic frames_ok;
 
-  // Lines are allocated only into free slots, and the write-done pointer
-  // moves one line at a time and never past the lines allocated.
-  assign writer_ok = (!line_alloc_i || slot_avail) &&
+  // Lines are allocated only into free slots and only to a frame that takes lines, and the
+  // write-done pointer moves one line at a time and never past the lines allocated.
+  assign writer_ok = (!line_alloc_i || (slot_avail && (frame_start_i || !drop_lines))) &&
                      (!done_step || ((done_seq_i == done_prev_q + 1'b1) &&
                                      (done_prev_q != alloc_seq)));
   // The reader starts a line by its own rule, reads allocated lines once,
@@ -205,7 +206,7 @@ module inu_fv_stg_queue
   // PROPERTIES
   slot_reuse : assert property (@(posedge clk_i) !rst_ni || reuse_ok);
   read_after_response : assert property (@(posedge clk_i) !rst_ni || read_ok);
-  release_seen : cover property (@(posedge clk_i) rst_ni && walk_t && alloc_q);
+  release_seen : cover property (@(posedge clk_i) rst_ni && rel_t && alloc_q);
   read_seen : cover property (@(posedge clk_i) rst_ni && read_t);
 `else
   // CONTRACT
@@ -219,7 +220,7 @@ module inu_fv_stg_queue
       alloc_t && alloc_q |-> marked_q);
   read_after_response : assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_t |-> responded_now && !bad_q);
-  release_seen : cover property (@(posedge clk_i) disable iff (!rst_ni) walk_t && alloc_q);
+  release_seen : cover property (@(posedge clk_i) disable iff (!rst_ni) rel_t && alloc_q);
   read_seen : cover property (@(posedge clk_i) disable iff (!rst_ni) read_t);
 `endif
 

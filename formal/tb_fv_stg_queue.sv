@@ -53,6 +53,7 @@ module tb_fv_stg_queue;
   logic [SeqW-1:0] flight[$];
   int reads = 0;
   int reuses = 0;
+  bit started = 1'b0;  // the one long frame has begun
 
   always @(posedge clk) begin
     if (rst_n && u_fv.read_t) reads++;
@@ -63,9 +64,10 @@ module tb_fv_stg_queue;
   always @(negedge clk) begin
     logic take_line;
     logic next_read;
-    take_line = rst_n && u_fv.slot_avail && ($urandom_range(99) < 30);
+    take_line = rst_n && u_fv.slot_avail && !u_fv.drop_lines && ($urandom_range(99) < 30);
     line_alloc <= take_line;
-    frame_start <= 1'b0;
+    frame_start <= rst_n && !started;
+    started = started || rst_n;
     fev <= '{kind: FEV_NONE, ctx: '0};
     line_bad <= take_line && ($urandom_range(99) < 10);
     line_bad_seq <= u_fv.alloc_seq;
@@ -116,8 +118,6 @@ module tb_fv_stg_queue;
     ret_seq = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    @(negedge clk);
-    frame_start <= 1'b1;
     repeat (Cycles) @(posedge clk);
     if (reads < 10 || reuses < 10) begin
       $fatal(1, "tracked slot %0d too quiet: %0d reads, %0d reuses", track, reads, reuses);

@@ -70,15 +70,6 @@ module inu_stg_queue
   logic [CtxW-1:0] latest_q;
   logic [CtxW-1:0] latest_d;
   logic latest_valid_q;
-  logic [CtxN-1:0] rel_pend_q;
-  logic [CtxN-1:0] rel_pend_d;
-  // A release keeps its own range of slots, so the entry can take a new
-  // frame before the walk is done.
-  logic [CtxN-1:0][SeqW-1:0] rel_seq_q;  // next slot to mark
-  logic [CtxN-1:0][SeqW-1:0] rel_seq_d;
-  logic [CtxN-1:0][SeqW-1:0] rel_end_q;  // first slot past the frame
-  logic [CtxN-1:0][SeqW-1:0] rel_end_d;
-  logic rel_again;
 
   // SHORT-FRAME QUEUE
   logic [SfqN-1:0][CtxW:0] sfq_q;
@@ -92,6 +83,9 @@ module inu_stg_queue
   // SLOTS
   logic [Slots-1:0] bad_q;
   logic [Slots-1:0] freeable_q;
+  logic [Slots-1:0] first_q;  // first line of its frame
+  logic [Slots-1:0] cut_q;  // released from here to the end of its frame
+  logic tail_q;  // free pointer inside a released frame
   logic [SeqW-1:0] alloc_q;
   logic [SeqW-1:0] free_q;
   logic [SeqW-1:0] used;
@@ -115,53 +109,28 @@ module inu_stg_queue
   assign kill_open_o = !latest_valid_q || lng_q[latest_q].released || fev_release || end_latest;
 
   // FRAME EVENTS AND RELEASES
-  logic walk;
-  logic [CtxW-1:0] walk_ctx;
-  logic walk_mark;
-  logic [SeqW-1:0] walk_seq;
-
-  always_comb begin
-    walk = 1'b0;
-    walk_ctx = '0;
-    for (int i = CtxN - 1; i >= 0; i--) begin
-      if (rel_pend_q[i]) begin
-        walk = 1'b1;
-        walk_ctx = CtxW'(i);
-      end
-    end
-    walk_mark = walk && (rel_seq_q[walk_ctx] != rel_end_q[walk_ctx]);
-    walk_seq  = rel_seq_q[walk_ctx];
-  end
+  // A release marks only the first slot of its range in the slot table, and the free pointer
+  // carries it on to the next frame. Every release then keeps its own mark, however soon its
+  // context is taken again.
+  logic end_rel;
+  logic [SeqW-1:0] end_rel_seq;
+  logic lat_rel;
+  logic [SeqW-1:0] lat_rel_seq;
+  logic lat_release;
 
   always_comb begin
     lng_d = lng_q;
     latest_d = latest_q;
-    rel_pend_d = rel_pend_q;
-    rel_seq_d = rel_seq_q;
-    rel_end_d = rel_end_q;
-    rel_again = 1'b0;
+    end_rel = 1'b0;
+    lat_release = 1'b0;
     sfq_push = 1'b0;
     sfq_entry = '0;
-
-    // walker step
-    if (walk) begin
-      if (walk_mark) begin
-        rel_seq_d[walk_ctx] = rel_seq_q[walk_ctx] + 1'b1;
-      end else begin
-        rel_pend_d[walk_ctx] = 1'b0;
-      end
-    end
 
     // end of the frame at the join
     if (frame_end_i && sfq_q[sfq_rd_q][0]) begin
       lng_d[head_ctx].closed = 1'b1;
       lng_d[head_ctx].released = 1'b1;
-      rel_again = rel_again || rel_pend_q[head_ctx];
-      rel_pend_d[head_ctx] = 1'b1;
-      rel_seq_d[head_ctx] = lng_q[head_ctx].first +
-          SeqW'((frame_end_line_i < lng_q[head_ctx].lines) ? frame_end_line_i :
-                                                              lng_q[head_ctx].lines);
-      rel_end_d[head_ctx] = lng_q[head_ctx].first + SeqW'(lng_q[head_ctx].lines);
+      end_rel = (frame_end_line_i < lng_q[head_ctx].lines);
     end
 
     // frame events, ahead of a beat of the same cycle
@@ -173,10 +142,7 @@ module inu_stg_queue
         if (latest_valid_q && !lng_q[latest_q].released) begin
           lng_d[latest_q].closed = 1'b1;
           lng_d[latest_q].released = 1'b1;
-          rel_again = rel_again || rel_pend_q[latest_q];
-          rel_pend_d[latest_q] = 1'b1;
-          rel_seq_d[latest_q] = lng_q[latest_q].first;
-          rel_end_d[latest_q] = lng_q[latest_q].first + SeqW'(lng_q[latest_q].lines);
+          lat_release = 1'b1;
         end
       end
       FEV_SHT_PAIR: begin
@@ -197,10 +163,7 @@ module inu_stg_queue
         lng_d[latest_q].closed = 1'b1;
         if (!lng_d[latest_q].paired && !lng_d[latest_q].released) begin
           lng_d[latest_q].released = 1'b1;
-          rel_again = rel_again || rel_pend_q[latest_q];
-          rel_pend_d[latest_q] = 1'b1;
-          rel_seq_d[latest_q] = lng_q[latest_q].first;
-          rel_end_d[latest_q] = lng_q[latest_q].first + SeqW'(lng_q[latest_q].lines);
+          lat_release = 1'b1;
         end
       end
       latest_d = frame_ctx_i;
@@ -215,20 +178,19 @@ module inu_stg_queue
     end
   end
 
+  // A frame without lines has nothing to release.
+  assign end_rel_seq = lng_q[head_ctx].first + SeqW'(frame_end_line_i);
+  assign lat_rel = lat_release && (lng_q[latest_q].lines != '0);
+  assign lat_rel_seq = lng_q[latest_q].first;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lng_q <= '0;
       latest_q <= '0;
       latest_valid_q <= 1'b0;
-      rel_pend_q <= '0;
-      rel_seq_q <= '0;
-      rel_end_q <= '0;
     end else begin
       lng_q <= lng_d;
       latest_q <= latest_d;
-      rel_pend_q <= rel_pend_d;
-      rel_seq_q <= rel_seq_d;
-      rel_end_q <= rel_end_d;
       if (frame_start_i) begin
         latest_valid_q <= 1'b1;
       end
@@ -267,8 +229,12 @@ module inu_stg_queue
   assign seq_unused = line_bad_seq_i[SeqW-1] ^ rsp_bad_seq_i[SeqW-1];
 
   logic [SeqW-1:0] done_dist;
+  logic [IdxW-1:0] free_idx;
+  logic in_tail;
 
-  assign advance = freeable_q[free_q[IdxW-1:0]] && (used != '0);
+  assign free_idx = free_q[IdxW-1:0];
+  assign in_tail = cut_q[free_idx] || (tail_q && !first_q[free_idx]);
+  assign advance = (freeable_q[free_idx] || in_tail) && (used != '0);
   assign done_dist = done_seq_i - look_seq_i;
   assign look_bad_o = bad_q[look_seq_i[IdxW-1:0]];
   assign look_closed_o = !(open_valid_i && (open_seq_i == look_seq_i));
@@ -280,12 +246,23 @@ module inu_stg_queue
     if (!rst_ni) begin
       bad_q <= '0;
       freeable_q <= '0;
+      first_q <= '0;
+      cut_q <= '0;
+      tail_q <= 1'b0;
       alloc_q <= '0;
       free_q <= '0;
     end else begin
       if (line_alloc_i) begin
         alloc_q <= alloc_q + 1'b1;
         bad_q[alloc_q[IdxW-1:0]] <= 1'b0;
+        first_q[alloc_q[IdxW-1:0]] <= frame_start_i;
+        cut_q[alloc_q[IdxW-1:0]] <= 1'b0;
+      end
+      if (end_rel) begin
+        cut_q[end_rel_seq[IdxW-1:0]] <= 1'b1;
+      end
+      if (lat_rel) begin
+        cut_q[lat_rel_seq[IdxW-1:0]] <= 1'b1;
       end
       if (line_bad_i) begin
         bad_q[line_bad_seq_i[IdxW-1:0]] <= 1'b1;
@@ -295,10 +272,8 @@ module inu_stg_queue
       end
       if (advance) begin
         free_q <= free_q + 1'b1;
-        freeable_q[free_q[IdxW-1:0]] <= 1'b0;
-      end
-      if (walk_mark) begin
-        freeable_q[walk_seq[IdxW-1:0]] <= 1'b1;
+        freeable_q[free_idx] <= 1'b0;
+        tail_q <= in_tail;
       end
       if (skip_i) begin
         freeable_q[skip_seq_i[IdxW-1:0]] <= 1'b1;
@@ -344,9 +319,12 @@ module inu_stg_queue
   `INU_ASSERT(read_of_used_slot, !(read_start_i && !in_use(look_seq_i, free_q, used)))
   `INU_ASSERT(skip_of_used_slot, !(skip_i && !in_use(skip_seq_i, free_q, used)))
   `INU_ASSERT(return_of_used_slot, !(ret_i && !in_use(ret_seq_i, free_q, used)))
-  `INU_ASSERT(walk_of_used_slot, !(walk_mark && !in_use(walk_seq, free_q, used)))
+  `INU_ASSERT(release_of_used_slot, !(end_rel && !in_use(end_rel_seq, free_q, used)) &&
+              !(lat_rel && !in_use(lat_rel_seq, free_q, used)))
+  `INU_ASSERT(release_not_stacked, !(end_rel && cut_q[end_rel_seq[IdxW-1:0]]) &&
+              !(lat_rel && cut_q[lat_rel_seq[IdxW-1:0]]))
+  `INU_ASSERT(line_of_open_frame, !(line_alloc_i && !frame_start_i && drop_lines_o))
   `INU_ASSERT(sfq_no_overflow, !(sfq_push && (sfq_count_q == (SfqW + 1)'(SfqN))))
   `INU_ASSERT(sfq_no_underflow, !(frame_end_i && (sfq_count_q == '0)))
-  `INU_ASSERT(release_not_stacked, !rel_again)
 
 endmodule

@@ -493,7 +493,7 @@ module inu_stg_rd
     end
   end
 
-  // The queue marks every slot from the cut line on free at once.
+  // The queue releases every slot from the cut line on.
   assign cut_slot = head_first_i[SeqW-2:0] + (SeqW - 1)'(frame_end_line_o);
 
   assign cut_in_flight = frame_end_i && head_paired_i && (frame_end_line_o < head_lines_i) &&
