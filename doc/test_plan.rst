@@ -43,6 +43,9 @@ Features and cases
    * - Ring full at the start of a frame, every slot answered
      - ``ring_full_start`` in the ``inu_stg`` unit testbench
      -
+   * - Ring slots of released long frames freed while their contexts are taken again at once
+     - ``release_reuse`` in the ``inu_stg`` unit testbench
+     -
    * - Overflow of the short FIFO and recovery
      - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``
      - ``overflow_recovered``

@@ -1009,6 +1009,43 @@ module tb_inu_stg;
       run_units("release_absent");
       if (absent_seen < 2 * 32 * 9) fail("absent frames not joined absent");
 
+      // Contexts taken again while releases are still in the ring. A 120-line long frame without
+      // a partner is released on context 0, then one-line long frames without a partner release
+      // contexts 1 and 2, and context 1 is released again within about 80 cycles. Context 0 is
+      // meanwhile given to a short frame without a long one. Every slot must be free at the end.
+      new_scenario();
+      p_idle = 0;
+      p_ready = 100;
+      p_mem_ready = 100;
+      lat_min = 20;
+      lat_max = 60;
+      add_unit(1, 0, 64, 32, 125);
+      u_lines_l[0] = 120;
+      add_unit(1, 0, 0, 16, 4);
+      u_lines_l[1] = 1;
+      add_unit(1, 0, 0, 16, 4);
+      u_lines_l[2] = 1;
+      add_unit(0, 1, 0, 16, 4);
+      add_unit(1, 0, 0, 16, 4);
+      u_lines_l[4] = 1;
+      add_unit(1, 1, 1, 32, 10);
+      run_units("release_reuse");
+      begin
+        int wait_cycles;
+        wait_cycles = 0;
+        while (u_dut.u_queue.used != '0 && wait_cycles < 2000) begin
+          @(posedge clk_i);
+          wait_cycles++;
+        end
+        if (u_dut.u_queue.used != '0) begin
+          fail($sformatf("release_reuse: %0d ring slots never freed", u_dut.u_queue.used));
+        end
+      end
+      p_idle  = 20;
+      p_ready = 60;
+      lat_min = 20;
+      lat_max = 200;
+
       // write and read errors with random latency and backpressure
       new_scenario();
       p_werr = 40;
