@@ -67,9 +67,9 @@ Ring reader pipeline
 
 ``stg_pipe.m`` follows the RTL of ``inu_stg_queue``, ``inu_stg_rd`` and the wiring of ``inu_stg`` between them and the join. One firing of its rule is one clock cycle. The rule's parameters are the inputs of that cycle: a long beat (start of frame, start of line, a burst, an abort) or a frame event (close, release, pair, absent), the memory taking the read request, returning the oldest read burst, answering the oldest ring write, and the join going on, stalling, or taking a short start of frame at the end of its line. The body first forms the combinational signals from the registers, then every register, as the RTL's blocks do. It keeps the RTL's tables:
 
-- the long-frame queue (first slot, lines, closed, released, paired per context), the latest frame, and the release walker's pending bit and slot range per context, walked one slot a cycle from the lowest context;
+- the long-frame queue (first slot, lines, closed, released, paired per context) and the latest frame;
 - the short-frame queue;
-- the slot table with its bad and freeable bits, and the allocation and free pointers with their wrap bit, the free pointer passing one freed slot a cycle;
+- the slot table with its bad, freeable, first-line and released bits, and the allocation and free pointers with their wrap bit, the free pointer passing one freed slot a cycle and carrying a release on to the next frame;
 - the reader's state machine (three cycles at a frame start, decide, issue, done), its line and burst counters, the request register, the tag FIFO with its last-burst flags, the cut that sets the flag of the newest tag, the read FIFO positions and the descriptor queue;
 - the join's frame, line and burst state, with its line held until the next marker.
 
@@ -83,28 +83,30 @@ The checks are:
    * - Property
      - Check
    * - Ownership
-     - The free pointer never passes a slot while a read tag names it. A new line never takes a slot with a read, or a write of its previous line, in flight. Returns, skips and walks mark only slots in use, and a return only when its burst is the last read of the slot in flight.
+     - The free pointer never passes a slot while a read tag names it. A new line never takes a slot with a read, or a write of its previous line, in flight. Returns, skips and releases mark only slots in use, and a return only when its burst is the last read of the slot in flight.
    * - Order
      - A line is read only when it is closed, not bad and answered, and only while it is in use. No read burst is issued while a write of its slot is queued. A line is read at most once for each allocation of its slot.
    * - Data
      - Every burst that the join takes belongs to the line the join is on.
    * - Tables
-     - The read FIFO is never reserved past its size, there is one tag for every burst in flight, the short-frame and descriptor queues never overflow, and no context is released while its walk is pending.
+     - The read FIFO is never reserved past its size, there is one tag for every burst in flight, the short-frame and descriptor queues never overflow, and no slot is marked released twice.
    * - Progress
      - From every state, a drain reaches the idle state (no frame, no slot in use, nothing in flight). During a drain no frame or line starts, an open line aborts, the latest frame is released or closed, the memory answers at once and the join never stalls. A drain that stops short ends in a state whose only successor is itself, which Rumur reports as a deadlock (``--deadlock-detection stuttering``).
 
 We use the drain because Rumur's proof of a ``liveness`` property over this model ran past the 300 s limit. Reaching the idle state under one fixed policy implies that it can be reached, so the drain checks at least as much. A drain that went round a cycle of states would not be reported. Every drain step moves a queue, a counter or a pointer forward, so we do not expect one.
 
-The model restricts its inputs in three ways:
+The model restricts its inputs in two ways:
 
 - A new line takes a slot only while fewer lines than slots wait for write responses. The RTL's writer holds a few dozen such lines at most, against 128 slots (architecture note, Stagger ring).
-- A context is handed out again only after its release walk has ended. The queue asserts that a context is never released while its walk is pending, but nothing in the design enforces it, because a long frame released without a short partner frees its context at once.
 - A frame event never comes in the cycle of a long beat, which keeps the number of rule instances down. The interface allows it, so that collision of the ring writer is left to simulation.
 
-Two deliberate test faults are applied by ``make model`` to copies of ``stg_pipe.m`` (``build/model/stg_pipe_cut.m`` and ``stg_pipe_wrap.m``), and each copy must fail with its own report:
+A context is handed out as the design does it: once its frame has left the join, and at once when its long frame is released without a short partner. Nothing holds a context back for the slots of its earlier frame.
+
+Three deliberate test faults are applied by ``make model`` to copies of ``stg_pipe.m`` (``build/model/stg_pipe_cut.m``, ``stg_pipe_wrap.m`` and ``stg_pipe_norel.m``), and each copy must fail with its own report:
 
 - ``stg_pipe_cut``: a line cut while half read frees its slot at the cut instead of when its last issued burst returns, as the RTL did before it was fixed. It is caught as a slot freed with a read in flight, in 11 cycles.
 - ``stg_pipe_wrap``: the reader takes a line as answered only when the write-response pointer is less than half the sequence past it, as the RTL did before the fix below. It is caught as a deadlock, in 7 cycles and a drain.
+- ``stg_pipe_norel``: a long frame released without a partner marks none of its slots, so they are never freed. It is caught as a deadlock.
 
 Reference buffers
 -----------------
@@ -151,7 +153,9 @@ In the message models:
 Counterexamples
 ---------------
 
-The ring reader pipeline found one fault in the RTL. The reader took a line as answered when the write-response pointer was 1 to 127 lines past it, the upper half of the 8-bit distance being read as behind. With every one of the 128 slots in use and answered, the pointer is 128 lines past the oldest line. A reader that then starts a frame whose first line is the oldest in the ring (the frame before it still held at the join, so the ring filled meanwhile) waits for ever, and the join and the output with it. The model showed it in 7 cycles at 2 slots. The ``ring_full_start`` case of the ``inu_stg`` unit testbench holds the output until a 128-line long frame at stagger 64 has been written and answered behind a 4-line frame. It hung on the old RTL and passes since ``inu_stg_queue`` takes 1 to 128 lines as answered.
+The ring reader pipeline found two faults in the RTL. The reader took a line as answered when the write-response pointer was 1 to 127 lines past it, the upper half of the 8-bit distance being read as behind. With every one of the 128 slots in use and answered, the pointer is 128 lines past the oldest line. A reader that then starts a frame whose first line is the oldest in the ring (the frame before it still held at the join, so the ring filled meanwhile) waits for ever, and the join and the output with it. The model showed it in 7 cycles at 2 slots. The ``ring_full_start`` case of the ``inu_stg`` unit testbench holds the output until a 128-line long frame at stagger 64 has been written and answered behind a 4-line frame. It hung on the old RTL and passes since ``inu_stg_queue`` takes 1 to 128 lines as answered.
+
+The second fault lost a release. The queue kept one release range per context and walked it one slot a cycle, the walks of several contexts going lowest context first. A long frame released without a partner frees its context at once, so the context could be taken by a new long frame and released again while its first walk still waited, and the new range overwrote the rest of the first. Those slots were never freed and the ring stayed full until reset. With the restriction on context reuse removed, the model reached the queue's assertion against it in four cycles. The queue now marks the first slot of each released range in the slot table, where no later release can overwrite it, and the model passes without the restriction. The ``release_reuse`` case of the ``inu_stg`` unit testbench releases a 120-line long frame on context 0 and then three one-line long frames without a partner, on contexts 1, 2 and 1, within about 80 cycles, while context 0 goes to a short frame without a long one. On the old RTL the queue's assertion ``release_not_stacked`` fires, and with that assertion removed 13 slots are never freed. It passes on the current RTL.
 
 The message models with the rules above found no error. Their test faults give two cases that the tests should cover:
 

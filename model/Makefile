@@ -13,9 +13,11 @@ MODELS := stg_ring tnr_ref stg_pipe
 
 # Deliberate test faults, each applied by one sed to a copy of its model, and the report that
 # the copy must fail with (any error where none is given).
-FAULTS := stg_ring_fault1 stg_ring_fault2 tnr_ref_fault1 tnr_ref_fault2 stg_pipe_cut stg_pipe_wrap
+FAULTS := stg_ring_fault1 stg_ring_fault2 tnr_ref_fault1 tnr_ref_fault2 stg_pipe_cut stg_pipe_wrap \
+          stg_pipe_norel
 EXPECT_stg_pipe_cut := slot freed with a read in flight
 EXPECT_stg_pipe_wrap := deadlock
+EXPECT_stg_pipe_norel := deadlock
 
 # The pipeline model checks progress by its drain rule, which ends in a state that only
 # repeats itself when the drain stops short, so it needs stuttering detection.
@@ -60,6 +62,11 @@ $(OUT)/stg_pipe_cut.m: stg_pipe.m | $(OUT)
 # the read waits for a write-response pointer less than half the sequence ahead
 $(OUT)/stg_pipe_wrap.m: stg_pipe.m | $(OUT)
 	sed 's/^      look_done := sdist(sdist(done_q, look_seq), 1) < SLOTS;$$/      look_done := sdist(done_q, look_seq) != 0 \& sdist(done_q, look_seq) < SLOTS;/' $< > $@
+	! cmp -s $< $@
+
+# a long frame released without a partner frees none of its slots
+$(OUT)/stg_pipe_norel.m: stg_pipe.m | $(OUT)
+	sed 's/^\( *\)lat_rel := lng\[latest\]\.lines > 0;$$/\1lat_rel := false;/' $< > $@
 	! cmp -s $< $@
 
 $(OUT)/%.c: $(OUT)/%.m

@@ -62,9 +62,6 @@ var
   lng: array [ctx_t] of entry_r;
   latest: ctx_t;
   latest_valid: boolean;
-  rel_pend: array [ctx_t] of boolean;
-  rel_seq: array [ctx_t] of seq_t;
-  rel_end: array [ctx_t] of seq_t;
 
   -- short-frame queue, entry 0 is the head
   sfq: array [sidx_t] of sfq_r;
@@ -73,6 +70,9 @@ var
   -- slot table
   bad: array [slot_t] of boolean;
   freeable: array [slot_t] of boolean;
+  first: array [slot_t] of boolean;          -- first line of its frame
+  cut: array [slot_t] of boolean;            -- released from here to the frame end
+  tail: boolean;                             -- free pointer inside a released frame
   alloc_q: seq_t;
   free_q: seq_t;
 
@@ -157,12 +157,11 @@ begin
   return false;
 end;
 
--- The context allocator hands out a context only after its frame has left
--- the output, which the model takes as after its release walk.
+-- A context is free once its frame has left the join, and at once when its
+-- long frame is released without a partner.
 function ctx_free(c: ctx_t): boolean;
 begin
-  return !in_sfq(c) & !rel_pend[c] &
-         !(latest_valid & latest = c & !lng[c].released);
+  return !in_sfq(c) & !(latest_valid & latest = c & !lng[c].released);
 end;
 
 function any_ctx_free(): boolean;
@@ -215,15 +214,19 @@ begin
     if !(latest_valid & latest = c) & !in_sfq(c) then
       undefine lng[c];
     end;
-    if !rel_pend[c] then
-      undefine rel_seq[c];
-      undefine rel_end[c];
-    end;
   end;
   for s: slot_t do
     if !slot_in_use(s) then
       undefine bad[s];
       undefine read_once[s];
+      undefine first[s];
+      undefine cut[s];
+    end;
+  end;
+  -- The free pointer does not read its tail bit at the first line of a frame.
+  if used() != 0 then
+    if first[idx(free_q)] then
+      undefine tail;
     end;
   end;
   if !line_open then
@@ -276,7 +279,7 @@ end;
 function idle(): boolean;
 begin
   return sfq_count = 0 & used() = 0 & tag_count = 0 & wq_count = 0 & !line_open &
-         !req_valid & !j_frame & forall c: ctx_t do !rel_pend[c] end;
+         !req_valid & !j_frame;
 end;
 
 -- Drain policy: no new frame or line, open lines abort, the latest frame is
@@ -311,16 +314,14 @@ var k: seq_t;
 var b: array [slot_t] of boolean;
 var f: array [slot_t] of boolean;
 var r: array [slot_t] of boolean;
+var fs: array [slot_t] of boolean;
+var ct: array [slot_t] of boolean;
 begin
   k := free_q;
   if k != 0 then
     for c: ctx_t do
       if !isundefined(lng[c].first) then
         lng[c].first := sdist(lng[c].first, k);
-      end;
-      if rel_pend[c] then
-        rel_seq[c] := sdist(rel_seq[c], k);
-        rel_end[c] := sdist(rel_end[c], k);
       end;
     end;
     alloc_q := sdist(alloc_q, k);
@@ -349,6 +350,8 @@ begin
     end;
     undefine b;
     undefine r;
+    undefine fs;
+    undefine ct;
     for sl: slot_t do
       if !isundefined(bad[sl]) then
         b[(sl + SLOTS - idx(k)) % SLOTS] := bad[sl];
@@ -356,10 +359,18 @@ begin
       if !isundefined(read_once[sl]) then
         r[(sl + SLOTS - idx(k)) % SLOTS] := read_once[sl];
       end;
+      if !isundefined(first[sl]) then
+        fs[(sl + SLOTS - idx(k)) % SLOTS] := first[sl];
+      end;
+      if !isundefined(cut[sl]) then
+        ct[(sl + SLOTS - idx(k)) % SLOTS] := cut[sl];
+      end;
       f[(sl + SLOTS - idx(k)) % SLOTS] := freeable[sl];
     end;
     bad := b;
     read_once := r;
+    first := fs;
+    cut := ct;
     freeable := f;
   end;
 end;
@@ -371,17 +382,15 @@ begin
   undefine lng;
   undefine latest;
   latest_valid := false;
-  for c: ctx_t do
-    rel_pend[c] := false;
-  end;
-  undefine rel_seq;
-  undefine rel_end;
   undefine sfq;
   sfq_count := 0;
   undefine bad;
   for s: slot_t do
     freeable[s] := false;
   end;
+  undefine first;
+  undefine cut;
+  tail := false;
   alloc_q := 0;
   free_q := 0;
   line_open := false;
@@ -512,21 +521,19 @@ var
   line_bad: boolean;
   line_bad_seq: seq_t;
 
-  -- walker
-  walk: boolean;
-  wc: ctx_t;
-  walk_mark: boolean;
-  walk_seq: seq_t;
+  -- releases and the free pointer
+  end_rel: boolean;
+  end_rel_seq: seq_t;
+  lat_rel: boolean;
+  lat_rel_seq: seq_t;
+  in_tail: boolean;
   advance: boolean;
-  rel_again: boolean;
 
   lng_d: array [ctx_t] of entry_r;
-  rel_pend_q: array [ctx_t] of boolean;
   latest_d: ctx_t;
   pushed: sfq_r;
   sfq_push: boolean;
   s: seq_t;
-  n_lines: lines_t;
 begin
   -- QUEUE OUTPUTS
   head_valid := sfq_count > 0;
@@ -769,45 +776,19 @@ begin
   if latest_valid then
     latest_d := latest;
   end;
-  rel_again := false;
   sfq_push := false;
+  end_rel := false;
+  lat_rel := false;
 
-  walk := exists c: ctx_t do rel_pend[c] end;
-  walk_mark := false;
-  if walk then
-    for c: ctx_t do
-      if rel_pend[CTXN - 1 - c] then
-        wc := CTXN - 1 - c;
-      end;
-    end;
-    walk_mark := rel_seq[wc] != rel_end[wc];
-    walk_seq := rel_seq[wc];
-  end;
-
-  rel_pend_q := rel_pend;
-
-  -- walker step
-  if walk then
-    if walk_mark then
-      rel_seq[wc] := sadd(rel_seq[wc], 1);
-    else
-      rel_pend[wc] := false;
-    end;
-  end;
-
-  -- end of the frame at the join
+  -- End of the frame at the join. A release marks the first slot of its
+  -- range, and a frame without lines left has nothing to release.
   if end_frame & head_paired then
     lng_d[hc].closed := true;
     lng_d[hc].released := true;
-    rel_again := rel_again | rel_pend_q[hc];
-    rel_pend[hc] := true;
     if frame_end_line < lng[hc].lines then
-      n_lines := frame_end_line;
-    else
-      n_lines := lng[hc].lines;
+      end_rel := true;
+      end_rel_seq := sadd(lng[hc].first, frame_end_line);
     end;
-    rel_seq[hc] := sadd(lng[hc].first, n_lines);
-    rel_end[hc] := sadd(lng[hc].first, lng[hc].lines);
   end;
 
   -- frame events
@@ -818,10 +799,8 @@ begin
     if latest_valid & !lng[latest].released then
       lng_d[latest].closed := true;
       lng_d[latest].released := true;
-      rel_again := rel_again | rel_pend_q[latest];
-      rel_pend[latest] := true;
-      rel_seq[latest] := lng[latest].first;
-      rel_end[latest] := sadd(lng[latest].first, lng[latest].lines);
+      lat_rel := lng[latest].lines > 0;
+      lat_rel_seq := lng[latest].first;
     end;
   case 3:
     lng_d[latest].paired := true;
@@ -840,10 +819,8 @@ begin
       lng_d[latest].closed := true;
       if !lng_d[latest].paired & !lng_d[latest].released then
         lng_d[latest].released := true;
-        rel_again := rel_again | rel_pend_q[latest];
-        rel_pend[latest] := true;
-        rel_seq[latest] := lng[latest].first;
-        rel_end[latest] := sadd(lng[latest].first, lng[latest].lines);
+        lat_rel := lng[latest].lines > 0;
+        lat_rel_seq := lng[latest].first;
       end;
     end;
     latest_d := fctx;
@@ -856,7 +833,6 @@ begin
   if line_alloc then
     lng_d[latest_d].lines := lng_d[latest_d].lines + 1;
   end;
-  assert !rel_again "release of a context whose walk is pending";
 
   lng := lng_d;
   if latest_valid | frame_start then
@@ -883,10 +859,31 @@ begin
   end;
 
   -- SLOT TABLE
-  advance := freeable[idx(free_q)] & used() != 0;
+  -- The free pointer passes a released slot as freed and stays in the tail
+  -- until the first line of the next frame.
+  in_tail := false;
+  if used() != 0 then
+    in_tail := cut[idx(free_q)];
+    if !first[idx(free_q)] then
+      in_tail := in_tail | tail;
+    end;
+  end;
+  advance := (freeable[idx(free_q)] | in_tail) & used() != 0;
   if line_alloc then
     bad[idx(alloc_q)] := false;
     read_once[idx(alloc_q)] := false;
+    first[idx(alloc_q)] := frame_start;
+    cut[idx(alloc_q)] := false;
+  end;
+  if end_rel then
+    assert in_use(end_rel_seq) "release of a slot not in use";
+    assert !cut[idx(end_rel_seq)] "release of a slot already released";
+    cut[idx(end_rel_seq)] := true;
+  end;
+  if lat_rel then
+    assert in_use(lat_rel_seq) "release of a slot not in use";
+    assert !cut[idx(lat_rel_seq)] "release of a slot already released";
+    cut[idx(lat_rel_seq)] := true;
   end;
   -- Marks name a slot by its index. A slot of a free line is not read again
   -- before its next allocation clears the mark, so the model drops it.
@@ -898,10 +895,7 @@ begin
   if advance then
     assert reads_of(idx(free_q)) = 0 "slot freed with a read in flight";
     freeable[idx(free_q)] := false;
-  end;
-  if walk_mark then
-    assert in_use(walk_seq) "release walk of a slot not in use";
-    freeable[idx(walk_seq)] := true;
+    tail := in_tail;
   end;
   if skip then
     assert in_use(look_seq) "skip of a slot not in use";
