@@ -81,4 +81,4 @@ Second review
    * - S5. A long frame released unpaired never frees its context. Three such losses hold every context and disable the long exposure until reset.
      - high
      - A released long frame frees its context at once. An unpaired short frame takes a new context from the committed set.
-     - ``lost_short_many`` (four lost short frames, then exact frames)
+     - ``lost_short_many`` (four lost short frames, then exact frames), and ``release_reuse`` in the ``inu_stg`` unit testbench (a context released again while the slots of its first release are still in the ring)
