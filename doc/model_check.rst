@@ -30,10 +30,10 @@ Models
      - under 1 s
    * - ``stg_pipe.m``
      - 2 slots, 2 lines a frame, 2 bursts a line, 2 contexts, 2 short frames waiting, read FIFO of 2 bursts, 4 read tags, 2 descriptors, 2 write bursts held by the writer
-     - 604,002
-     - 69 s
+     - 509,502
+     - 168 s
 
-Run times are for 4 threads. ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took 157 s on a shared machine. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
+Run times are for 4 threads. ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took about 370 s on a shared machine while other builds ran, 168 s of it in ``stg_pipe.m``. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
 
 We ran the pipeline model once at 3 slots (a sequence of 6). It passed with 2,266,990 states in 911 s, so the target uses 2 slots, where a frame of two lines already fills the ring.
 
@@ -106,7 +106,7 @@ Three deliberate test faults are applied by ``make model`` to copies of ``stg_pi
 
 - ``stg_pipe_cut``: a line cut while half read frees its slot at the cut instead of when its last issued burst returns, as the RTL did before it was fixed. It is caught as a slot freed with a read in flight, in 11 cycles.
 - ``stg_pipe_wrap``: the reader takes a line as answered only when the write-response pointer is less than half the sequence past it, as the RTL did before the fix below. It is caught as a deadlock, in 7 cycles and a drain.
-- ``stg_pipe_norel``: a long frame released without a partner marks none of its slots, so they are never freed. It is caught as a deadlock.
+- ``stg_pipe_norel``: a long frame released without a partner marks none of its slots, so they are never freed. It is caught as a deadlock, in 4 cycles and a drain.
 
 Reference buffers
 -----------------
