@@ -38,5 +38,4 @@ Weaknesses
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.
 - A ring line is read only after the whole long line has its write responses. With long and short beats interleaved beat by beat at stagger 0 and 3840, the short FIFO would have to hold a whole short line plus the round trip, and a cut frame's flush on top of that can overflow it. Sensors send lines whole, and no case interleaves beats at that width.
 - A reference write error that reaches the block after the next frame's first beat gives unfiltered rows in that frame instead of a bypass. The error is still counted and flagged.
-- The ring's release walk keeps one slot range per context. An unpaired long frame frees its context at once, so a context can be released again while its walk still waits behind the walks of lower contexts. The rest of the first range is then never freed, and the ring stays full until reset. The queue asserts against it (``release_not_stacked``), and the ring-reader model reaches that assertion in four cycles once its assumption on context reuse is removed. That model lacks the interface's timing rules, so whether legal traffic can reach the hang is not shown, and no test reaches it. It must be closed before release 1.0.
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (``doc/model_check.rst``).

@@ -316,9 +316,9 @@ Sign-off
      - met
    * - A release has every feature and no known data corruption or hang.
      - Known issues
-     - None.
+     - ``release_reuse`` in ``unit/stg`` and the ring reader model of ``make model`` for the release of slots, which was the last known hang.
      -
-     - missed, because a possible hang of the ring release walk is open
+     - met for data and hangs, no known issue names a corruption or a hang
 
 Design review
 -------------

@@ -114,7 +114,7 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 
 ## Release
 
-Release 1.0 is not yet declared. Every feature of the requirements is built and tested, but no unit has a complete layout yet, the gate-level smoke case has not run, and one possible hang of the ring release walk is open (`doc/known_issues.rst`).
+Release 1.0 is not yet declared. Every feature of the requirements is built and tested, but no unit has a complete layout yet, the gate-level smoke case has not run (`doc/known_issues.rst`).
 
 ## Known issues
 
