@@ -160,7 +160,11 @@ module inu_fv_mem
     end else begin
       rd_axi_out_q <= rd_axi_out_q + 6'(ar_hs) - 6'(r_last_hs);
       rd_all_out_q <= rd_all_out_q + 6'(rd_grant != '0) - 6'(r_last_hs);
-      wr_rsp_out_q <= wr_rsp_out_q + 4'(w_hs && wlast) - 4'(b_hs);
+      // Held once full, which frees B from then on. The master keeps no state for B, and a
+      // count that wrapped would hold B back.
+      if (wr_rsp_out_q != '1) begin
+        wr_rsp_out_q <= wr_rsp_out_q + 4'(w_hs && wlast) - 4'(b_hs);
+      end
     end
   end
 
@@ -215,6 +219,64 @@ module inu_fv_mem
   assign pop_ok = ((wr_pop[0] && (pop_due_q[0] == '0)) || (wr_pop[1] && (pop_due_q[1] == '0)))
                   == 1'b0;
 
+  // MODEL AGAINST THE MASTER
+  // Helper invariants tie the model counters and the write-order shadow to the master's
+  // own registers, which makes the properties inductive. They are asserted, never assumed,
+  // so the proof covers them too, and they read the master's internal names.
+  localparam int unsigned OrderDepth = 4;
+  localparam int unsigned OrderPtrW = $clog2(OrderDepth);
+
+  logic last_in_w;  // last beat of a popped burst still in the W register
+  logic [OrderPtrW-1:0] order_rd_ptr;
+  logic [OrderPtrW:0] order_level;
+  logic [1:0][OrderPtrW:0] order_queued;
+  logic [1:0][6:0] beats_due;
+  logic order_match;
+  logic reads_ok;
+  logic order_ok;
+  logic w_reg_ok;
+  logic pops_ok;
+
+  assign last_in_w = u_mem.w_valid_q && u_mem.w_last_q;
+  assign order_rd_ptr = u_mem.u_order.rd_ptr_q;
+  assign order_level = u_mem.order_level;
+
+  // Order queue against the shadow
+  always_comb begin
+    order_match = 1'b1;
+    order_queued = '0;
+    for (int i = 0; i < OrderDepth; i++) begin
+      if (i < 32'(order_level)) begin
+        order_match &= u_mem.u_order.mem_q[OrderPtrW'(32'(order_rd_ptr) + i)] ==
+            shadow_id_q[3'(32'(shadow_rd_q) + i + 32'(last_in_w))];
+        order_queued[u_mem.u_order.mem_q[OrderPtrW'(32'(order_rd_ptr) + i)]] += 1'b1;
+      end
+    end
+  end
+
+  // Beats owed per stream
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      beats_due[s] = ((u_mem.aw_valid_q && (u_mem.aw_id_q == 1'(s))) ? 7'(BurstBeats) : 7'd0) +
+          7'(order_queued[s]) * 7'(BurstBeats) -
+          ((!u_mem.order_empty && (u_mem.order_head == 1'(s))) ? 7'(u_mem.w_beat_q) : 7'd0);
+    end
+  end
+
+  assign reads_ok = (6'(u_mem.rd_out_q) == rd_axi_out_q + 6'(u_mem.ar_valid_q)) &&
+                    (rd_all_out_q == 6'(u_mem.rd_out_q)) &&
+                    (u_mem.rd_out_q <= 5'(MaxReadOut));
+  assign order_ok = order_match && (32'(order_level) + 32'(u_mem.aw_valid_q) <= OrderDepth) &&
+                    (u_mem.u_order.wr_ptr_q == OrderPtrW'(32'(order_rd_ptr) + 32'(order_level))) &&
+                    (shadow_count_q == 4'(order_level) + 4'(last_in_w)) &&
+                    (shadow_wr_q == shadow_rd_q + 3'(shadow_count_q)) &&
+                    (32'(u_mem.ring_backlog_q) == 32'(order_queued[STREAM_RING]));
+  assign w_reg_ok = (u_mem.w_beat_q == w_beat_q + 4'(u_mem.w_valid_q)) &&
+                    (!u_mem.w_valid_q || (u_mem.w_last_q == (u_mem.w_beat_q == '0))) &&
+                    (!u_mem.w_valid_q || (u_mem.w_data_q[0] == shadow_head)) &&
+                    (!u_mem.order_empty || (u_mem.w_beat_q == '0));
+  assign pops_ok = (pop_due_q[0] == beats_due[0]) && (pop_due_q[1] == beats_due[1]);
+
   // PROGRESS
   // A wait restarts when the other stream wins on strictly smaller slack,
   // which least-slack arbitration allows without bound, and when an urgent
@@ -257,6 +319,39 @@ module inu_fv_mem
       end
     end
   end
+
+  // WAIT HELPERS
+  // With AXI always ready, a waiting read has been seen and has lost at most one tie, after
+  // which the tie goes its way. A write waits while W loads the beats granted ahead of it,
+  // one a cycle, or for one lost tie, so its wait plus the beats left to load never grows
+  // once TieCost is held back for a tie the other stream can still win. A burst in the AW
+  // register in front of an empty order queue counts one beat more, because it reaches the
+  // queue a cycle later.
+  localparam int unsigned ReadWaitCeiling = 2;  // one cycle unseen, one lost tie
+  localparam int unsigned TieCost = BurstBeats + 2;
+  localparam int unsigned WriteWaitCeiling = OrderDepth * BurstBeats + TieCost;
+
+  logic [6:0] w_backlog;
+  logic [1:0] rd_wait_helper;
+  logic [1:0] wr_wait_helper;
+  logic wait_helper_ok;
+
+  assign w_backlog = 7'(order_level) * 7'(BurstBeats) - 7'(u_mem.w_beat_q) +
+      (u_mem.aw_valid_q ? ((order_level == '0) ? 7'(BurstBeats + 1) : 7'(BurstBeats)) : 7'd0);
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      rd_wait_helper[s] = ((rd_wait_q[s] == '0) || u_mem.rd_seen_q[s]) &&
+                          (rd_wait_q[s] <= WaitW'(ReadWaitCeiling)) &&
+                          ((rd_wait_q[s] != WaitW'(ReadWaitCeiling)) ||
+                           (u_mem.ar_id_q != 1'(s)));
+      wr_wait_helper[s] = ((wr_wait_q[s] == '0) || u_mem.wr_seen_q[s]) &&
+                          (32'(wr_wait_q[s]) + 32'(w_backlog) +
+                           ((u_mem.aw_id_q == 1'(s)) ? TieCost : 0) <= WriteWaitCeiling);
+    end
+  end
+
+  assign wait_helper_ok = !PROGRESS || ((rd_wait_helper == '1) && (wr_wait_helper == '1));
 
   logic wait_ok;
 
@@ -328,6 +423,11 @@ module inu_fv_mem
   b_route : assert property (@(posedge clk_i) !past_ok ||
       (wr_rsp_valid == ($past(bvalid_i && bready) ? (2'b01 << $past(bid_i[0])) : 2'b00)));
   wait_bound : assert property (@(posedge clk_i) !rst_ni || wait_ok);
+  model_reads : assert property (@(posedge clk_i) !rst_ni || reads_ok);
+  model_order : assert property (@(posedge clk_i) !rst_ni || order_ok);
+  model_w_reg : assert property (@(posedge clk_i) !rst_ni || w_reg_ok);
+  model_pops : assert property (@(posedge clk_i) !rst_ni || pops_ok);
+  model_wait : assert property (@(posedge clk_i) !rst_ni || wait_helper_ok);
   reads_full : cover property (@(posedge clk_i) rst_ni && (rd_axi_out_q == 6'(MaxReadOut)));
   writes_queued : cover property (@(posedge clk_i) rst_ni && (shadow_count_q == 4'd5));
 `else
@@ -367,6 +467,11 @@ module inu_fv_mem
   b_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(bvalid_i && bready) |=> wr_rsp_valid == 2'b00);
   wait_bound : assert property (@(posedge clk_i) disable iff (!rst_ni) wait_ok);
+  model_reads : assert property (@(posedge clk_i) disable iff (!rst_ni) reads_ok);
+  model_order : assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+  model_w_reg : assert property (@(posedge clk_i) disable iff (!rst_ni) w_reg_ok);
+  model_pops : assert property (@(posedge clk_i) disable iff (!rst_ni) pops_ok);
+  model_wait : assert property (@(posedge clk_i) disable iff (!rst_ni) wait_helper_ok);
   reads_full : cover property (@(posedge clk_i) disable iff (!rst_ni)
       rd_axi_out_q == 6'(MaxReadOut));
   writes_queued : cover property (@(posedge clk_i) disable iff (!rst_ni) shadow_count_q == 4'd5);

@@ -4,19 +4,17 @@ progress
 cover
 
 [options]
-safety: mode bmc
-safety: depth 24
+safety: mode prove
+safety: depth 4
 
-progress: mode bmc
-progress: depth 20
+progress: mode prove
+progress: depth 6
 
 cover: mode cover
 cover: depth 40
 
 [engines]
-safety: abc bmc3
-progress: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 safety: read_slang -DSYNTHESIS -DFORMAL -I. inu_pkg.sv inu_fifo.sv inu_mem.sv inu_fv_mem.sv --top inu_fv_mem -G PROGRESS=0
