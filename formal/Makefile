@@ -11,7 +11,7 @@ SEEDS ?= 1 2 3
 # sby file and task of every proof
 PROOFS := fifo:depth4 fifo:depth3 fifo:cover \
           csr_ctx:prove csr_ctx:cover \
-          mem:safety mem:progress mem:cover \
+          mem:safety mem:progress mem:cover mem:readycover \
           stg_queue:prove stg_queue:cover
 SIMS := fifo csr_ctx mem stg_queue
 

@@ -429,7 +429,14 @@ module inu_fv_mem
   model_pops : assert property (@(posedge clk_i) !rst_ni || pops_ok);
   model_wait : assert property (@(posedge clk_i) !rst_ni || wait_helper_ok);
   reads_full : cover property (@(posedge clk_i) rst_ni && (rd_axi_out_q == 6'(MaxReadOut)));
-  writes_queued : cover property (@(posedge clk_i) rst_ni && (shadow_count_q == 4'd5));
+  // Five bursts need a W stall, which the always-ready run never has
+  if (!PROGRESS) begin : g_queued
+    writes_queued : cover property (@(posedge clk_i) rst_ni && (shadow_count_q == 4'd5));
+  end
+  read_wait_tie : cover property (@(posedge clk_i) rst_ni &&
+      ((rd_wait_q[0] == WaitW'(ReadWaitCeiling)) || (rd_wait_q[1] == WaitW'(ReadWaitCeiling))));
+  write_wait_burst : cover property (@(posedge clk_i) rst_ni &&
+      (wr_wait_q[STREAM_REF] > WaitW'(BurstBeats)));
 `else
   // CONTRACT
   slave_legal : assume property (@(posedge clk_i) disable iff (!rst_ni) slave_ok);
@@ -475,6 +482,10 @@ module inu_fv_mem
   reads_full : cover property (@(posedge clk_i) disable iff (!rst_ni)
       rd_axi_out_q == 6'(MaxReadOut));
   writes_queued : cover property (@(posedge clk_i) disable iff (!rst_ni) shadow_count_q == 4'd5);
+  read_wait_tie : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_wait_q[0] == WaitW'(ReadWaitCeiling) || rd_wait_q[1] == WaitW'(ReadWaitCeiling));
+  write_wait_burst : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_wait_q[STREAM_REF] > WaitW'(BurstBeats));
 `endif
 
 endmodule

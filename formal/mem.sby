@@ -2,6 +2,7 @@
 safety
 progress
 cover
+readycover
 
 [options]
 safety: mode prove
@@ -13,6 +14,9 @@ progress: depth 6
 cover: mode cover
 cover: depth 40
 
+readycover: mode cover
+readycover: depth 40
+
 [engines]
 smtbmc yices
 
@@ -20,6 +24,7 @@ smtbmc yices
 safety: read_slang -DSYNTHESIS -DFORMAL -I. inu_pkg.sv inu_fifo.sv inu_mem.sv inu_fv_mem.sv --top inu_fv_mem -G PROGRESS=0
 progress: read_slang -DSYNTHESIS -DFORMAL -I. inu_pkg.sv inu_fifo.sv inu_mem.sv inu_fv_mem.sv --top inu_fv_mem -G PROGRESS=1
 cover: read_slang -DSYNTHESIS -DFORMAL -I. inu_pkg.sv inu_fifo.sv inu_mem.sv inu_fv_mem.sv --top inu_fv_mem -G PROGRESS=0
+readycover: read_slang -DSYNTHESIS -DFORMAL -I. inu_pkg.sv inu_fifo.sv inu_mem.sv inu_fv_mem.sv --top inu_fv_mem -G PROGRESS=1
 prep -top inu_fv_mem
 
 [files]
