@@ -24,7 +24,7 @@ Results
      - unbounded
      - abc pdr
    * - ``inu_mem``
-     - At most 16 read bursts are outstanding on AXI. Every grant goes to a requesting client, one per direction. W beats follow AW order (each beat carries its stream in data bit 0, and WLAST falls on beat 16). Every pop belongs to a granted burst. AR, AW and W hold valid and payload until ready. Read data and write responses are routed by ID.
+     - At most 16 read bursts are outstanding on AXI. Every grant goes to a requesting client, one per direction. W beats follow AW order (each beat carries its stream in data bit 0, and WLAST falls on beat 16). Every pop belongs to a granted burst. AR, AW and W hold valid and payload until ready. Read data and write responses are routed by ID. A grant goes to the smaller slack among the requests that were already up in the cycle before, a tie to the stream not granted last, and while a ring write is urgent nothing but the ring write is granted.
      - unbounded
      - smtbmc yices, k-induction at depth 4
    * - ``inu_mem``, AXI always ready
@@ -58,10 +58,16 @@ The ``inu_mem`` properties are not inductive on their own, because the model's c
      - The master's beat count is the model's plus the beat in the W register, WLAST is set exactly when that count is back at zero, the W register carries the stream of the shadow's head, and the count is zero while the queue is empty.
    * - ``model_pops``
      - The beats that each stream still owes equal the model's count: 16 for a burst in the AW register and for each queued burst, less the beats of the head burst already loaded into W.
+   * - ``model_last``
+     - The model's last read and write grants equal the master's AR and AW IDs.
    * - ``model_wait``, always-ready run only
      - A waiting read has been seen by the master, has waited at most 2 cycles, and wins the next tie once it has waited 2. A write's wait, plus the beats that W must still load, plus 18 while the other stream can still win a tie, is at most 82.
 
-The write helper gives a bound of 82 cycles, below the 90 of the property: 64 beats of four queued bursts, and one lost tie, which costs a burst and two cycles. Long waits are reached. With ``WR_WAIT_MAX`` lowered to 72, ``abc bmc3`` fails ``wait_bound`` at step 83, and with 81 it passes to depth 100. A ``model_*`` helper can fail on a change of the master's bookkeeping that leaves every property true (a read count that never falls, for example, issues too few reads but never too many). Such a helper is rewritten with the change, never dropped to let a proof pass.
+The write helper gives a bound of 82 cycles, below the 90 of the property: 64 beats of four queued bursts, and one lost tie, which costs a burst and two cycles. Long waits are reached. With ``WR_WAIT_MAX`` lowered to 72, ``abc bmc3`` fails ``wait_bound`` at step 83, and with 81 it passes to depth 100.
+
+A ``model_*`` helper can fail on a change of the master's bookkeeping that leaves every property true (a read count that never falls, for example, issues too few reads but never too many). Such a helper is rewritten with the change, never dropped to let a proof pass.
+
+The urgency of the ring write is read from the master, as the wait bounds do, because it depends on the beat that the W register holds. ``model_order`` ties the ring backlog behind it to the shadow.
 
 The unbounded proofs add no assumption. The harness assumes, as before, the interface contract and one tagging rule:
 
@@ -70,12 +76,12 @@ The unbounded proofs add no assumption. The harness assumes, as before, the inte
 - Each write client's data carry its stream in bit 0. The master never looks at write data, so fixing one bit loses no behaviour, and it lets the harness check W order.
 - In the always-ready run, AWREADY, WREADY and ARREADY are high.
 
-The count of owed write responses stays at 15 once it gets there, so from then on the harness allows B in any cycle. The bounded proof never reached 16 unanswered bursts, and a count that wrapped at 16 would have held B back. The master keeps no state for B, so this widens what is proved.
+The count of owed write responses stays at 15 once it gets there, so from then on the harness allows B in any cycle. The earlier bounded proofs never reached 16 unanswered bursts, and a count that wrapped at 16 would have held B back. The master keeps no state for B, so this widens what is proved.
 
 Engines
 -------
 
-The ``inu_mem`` proofs close by k-induction on ``smtbmc yices`` in 3 s (safety) and 4 s (always-ready run) on one core. Induction already succeeds at depth 2 and 3, and the tasks run at 4 and 6 for margin. ``abc pdr`` does not converge on this harness. Without the helpers it proved every property except ``w_pop_granted`` within 15 minutes (``w_order`` took 8), and it checks each assertion on its own, so the helpers do not help it.
+The ``inu_mem`` proofs close by k-induction on ``smtbmc yices`` in 3 s (safety) and 3 s (always-ready run) on one core, and the two cover tasks take 6 s and 4 s. Induction already succeeds at depth 2 and 3, and the tasks run at 4 and 6 for margin. They replace bounded proofs at depths 24 and 20, which took 55 s and 13 s on ``abc bmc3`` on the same core. ``abc pdr`` does not converge on this harness. Without the helpers it proved every property except ``w_pop_granted`` within 15 minutes (``w_order`` took 8), and with them a one-minute run had not proved the helpers.
 
 The bounded proof of ``inu_stg_queue`` runs on ``abc bmc3``, which checks the same number of steps as ``smtbmc`` at the same depth and was the fastest engine on every bounded proof. We timed the engines that sby offers on one core each. The cover tasks stay on ``smtbmc yices``, which also gives their traces, and take a few seconds.
 
@@ -87,28 +93,18 @@ The bounded proof of ``inu_stg_queue`` runs on ``abc bmc3``, which checks the sa
      - smtbmc bitwuzla
      - smtbmc boolector
      - abc bmc3
-   * - ``inu_mem`` safety, depth 24 (earlier bounded proof)
-     - 138 s
-     - 66 s
-     - 307 s
-     - 48 s
-   * - ``inu_mem`` progress, depth 20 (earlier bounded proof)
-     - 15 s
-     - not run
-     - not run
-     - 3 s
    * - ``inu_stg_queue``, depth 40
      - 58 s
      - 146 s (earlier revision)
      - no result after 5 minutes (earlier revision)
      - 15 s
 
-The yices times of the bounded ``inu_mem`` proofs are from ``make formal`` with two jobs on two cores. The bitwuzla and boolector runs of ``inu_stg_queue`` were made before its last RTL change, on which yices took 73 s and ``abc bmc3`` 7 s. After the release marks replaced the release walk in the queue, ``abc bmc3`` took 31 s at depth 40 in two parallel jobs on a shared machine, and the other engines were not run again. ``abc pdr`` runs only the unbounded FIFO and context proofs.
+The bitwuzla and boolector runs of ``inu_stg_queue`` were made before its last RTL change, on which yices took 73 s and ``abc bmc3`` 7 s. After the release marks replaced the release walk in the queue, ``abc bmc3`` took 31 s at depth 40 in two parallel jobs on a shared machine, and the other engines were not run again. ``abc pdr`` runs only the unbounded FIFO and context proofs.
 
 Planted faults
 --------------
 
-Each fault below was applied by hand to a copy of ``inu_mem.sv`` and run against the two proof tasks. An induction failure leaves the proof undecided (UNKNOWN), which ``make formal`` counts as a failure, and names the first helper or property that breaks. To see a trace from reset, the same copy was also checked to depth 24 with ``abc bmc3`` (30 for the never-falling read count) on a harness with the helpers removed, so that the trace shows a stated property failing.
+Each fault below was applied by hand to a copy of ``inu_mem.sv`` and run against the two proof tasks. An induction failure leaves the proof undecided (UNKNOWN), which ``make formal`` counts as a failure, and names the first helper or property that breaks. To see a trace from reset, the same copy was also checked with ``abc bmc3`` to depth 24 (8 where the proof already failed at step 3, 30 for the never-falling read count) on a harness with the helpers removed, so that the trace shows a stated property failing.
 
 .. list-table::
    :header-rows: 1
@@ -141,10 +137,22 @@ Each fault below was applied by hand to a copy of ``inu_mem.sv`` and run against
      - UNKNOWN, ``model_order``
      - UNKNOWN, ``model_order``
      - ``w_order`` fails at step 11
+   * - slack compare reversed in ``pick_second``
+     - FAIL at step 3, ``arbitration``
+     - FAIL at step 3, ``arbitration``
+     - ``arbitration`` fails at step 3
+   * - tie to the stream granted last: ``pick = !last_second`` to ``last_second``
+     - FAIL at step 3, ``arbitration``
+     - FAIL at step 3, ``arbitration``
+     - ``arbitration`` fails at step 3
+   * - reads while the ring is urgent: ``!ring_urgent`` dropped from ``ar_take``
+     - FAIL at step 3, ``arbitration``
+     - FAIL at step 3, ``arbitration``
+     - ``arbitration`` fails at step 3
    * - W at half rate: ``(!w_valid_q || m_axi_wready_i)`` to ``!w_valid_q``
      - PASS (slower W is safe)
      - UNKNOWN, ``model_wait``
-     - WSLOW_RESULT
+     - not reached, because a write wait past 90 cycles needs a trace of about 100 steps, and ``abc bmc3`` had reached step 37 when it was stopped after 9 minutes
 
 What is left out
 ----------------

@@ -59,19 +59,19 @@ Function
      - not covered by a test, a design property
    * - AXI4 master with 128-bit data and 40-bit addresses for four streams, INCR bursts of 16 beats, 256-byte aligned, never across 4 KB.
      - Interface: Ports, DRAM layout
-     - The memory model checks the format of every burst in every case. ``unit/mem``. ``make formal`` (``inu_mem``: handshakes hold, W follows AW, routing by ID, bounded depth 24).
+     - The memory model checks the format of every burst in every case. ``unit/mem``. ``make formal`` (``inu_mem``: handshakes hold, W follows AW, routing by ID, unbounded).
      -
      - met
    * - At most 16 read bursts outstanding, enough for 1 µs of read latency.
      - Interface: DRAM layout
-     - The memory model and ``unit/mem`` fail on a 17th. ``make formal`` (``read_limit``, bounded depth 24).
+     - The memory model and ``unit/mem`` fail on a 17th. ``make formal`` (``read_limit``, unbounded).
      - 14 (``bw_4k60``) and 15 (``bw_3840_dense``) at most, ``make test``
      - met
    * - Arbitration by line deadline.
      - Architecture: Internal links
-     - ``make formal`` (``inu_mem`` read wait bound: a request waits at most 4 cycles unless the other stream has strictly less slack or a ring write is urgent, bounded depth 20). The bandwidth runs.
+     - ``make formal`` (``inu_mem``, unbounded: the smaller slack wins, ties go round-robin, an urgent ring write goes first, and with the memory always ready a read waits at most 4 cycles unless the other stream has strictly less slack or a ring write is urgent, a write at most 90). The bandwidth runs.
      -
-     - met within the bound of the proof
+     - met
    * - An error response marks the frame bad and never hangs the engine.
      - Interface: Errors
      - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr`` (flagged frame, then exact frames), ``unit/mem``, ``unit/stg``, ``unit/tnr``, cover points ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``.
@@ -287,7 +287,7 @@ Sign-off
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification
      - ``make formal``.
-     - unbounded for ``inu_fifo`` and ``inu_csr_ctx``, depths 24, 20 and 40 for the rest
+     - unbounded for ``inu_fifo``, ``inu_csr_ctx`` and ``inu_mem``, depth 40 for ``inu_stg_queue``
      - met, with the bounds of the formal note
    * - 30 one-line mutants, each killed or proved equivalent, at most two waived.
      - Mutants
@@ -369,7 +369,7 @@ Gaps
 - The DRAM layout of the interface note (slot and row addresses, bit packing, the strobes of a line's last burst and the zero fill past its last pixel) is checked only for consistency, because data read back must equal the data written. ``unit/stg`` checks that ring writes fall in the 128 slots at the specified pitch, and nothing compares reference addresses or packed words with the layout.
 - No top-level case programs linearization knots other than the reset set, so the path from the ``PWL_L`` and ``PWL_S`` registers to the pixels is covered only in pieces (``unit/csr`` for the registers, ``unit/rx`` for the conditioning).
 - The invariant that shadowed registers change only at start of frame has no concurrent assertion in the RTL.
-- Arbitration by deadline is checked only by the read wait bound of the ``inu_mem`` proof, which is bounded at depth 20.
+- The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - The bandwidth runs are two frames of 24 lines each, and the reference read stream runs only in the second frame.
 - Build parameters are tested at the ends of their ranges and at the default, not in between.
 - No test writes ``SFIFO_PEAK`` in the cycle of a new peak, one of the collisions that the interface states.

@@ -360,6 +360,57 @@ module inu_fv_mem
                                  (wr_wait_q[0] <= WaitW'(WR_WAIT_MAX)) &&
                                  (wr_wait_q[1] <= WaitW'(WR_WAIT_MAX)));
 
+  // ARBITRATION
+  // A grant goes to the smaller slack among the requests that were already up in the last
+  // cycle, and a tie to the stream that was not granted last. While a ring write is urgent,
+  // no read and no reference write is granted.
+  logic [1:0] rd_pend_q;  // up and not granted in the last cycle
+  logic [1:0] wr_pend_q;
+  logic rd_last_q;  // stream of the last grant
+  logic wr_last_q;
+  logic arbitration_ok;
+  logic last_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pend_q <= '0;
+      wr_pend_q <= '0;
+      rd_last_q <= 1'b0;
+      wr_last_q <= 1'b0;
+    end else begin
+      rd_pend_q <= rd_req_valid_i & ~rd_req_ready;
+      wr_pend_q <= wr_req_valid_i & ~wr_req_ready;
+      if (rd_grant != '0) begin
+        rd_last_q <= rd_grant[1];
+      end
+      if (wr_grant != '0) begin
+        wr_last_q <= wr_grant[1];
+      end
+    end
+  end
+
+  function automatic logic fair_grant(input logic other_pending, input logic [SlackW-1:0] slack,
+                                      input logic [SlackW-1:0] other_slack,
+                                      input logic granted_last);
+    return !other_pending || (slack < other_slack) || ((slack == other_slack) && !granted_last);
+  endfunction
+
+  always_comb begin
+    arbitration_ok = 1'b1;
+    for (int s = 0; s < 2; s++) begin
+      if (rd_grant[s]) begin
+        arbitration_ok &= !ring_urgent && fair_grant(rd_pend_q[1-s], rd_req[s].slack,
+                                                     rd_req[1-s].slack, rd_last_q == 1'(s));
+      end
+      if (wr_grant[s]) begin
+        arbitration_ok &= ring_urgent ? (s == STREAM_RING) :
+            fair_grant(wr_pend_q[1-s], wr_req[s].slack, wr_req[1-s].slack, wr_last_q == 1'(s));
+      end
+    end
+  end
+
+  assign last_ok = (rd_last_q == u_mem.ar_id_q) && (wr_last_q == u_mem.aw_id_q);
+
   // CONTRACT SIGNALS
   logic slave_ok;
   logic data_tag_ok;
@@ -423,6 +474,8 @@ module inu_fv_mem
   b_route : assert property (@(posedge clk_i) !past_ok ||
       (wr_rsp_valid == ($past(bvalid_i && bready) ? (2'b01 << $past(bid_i[0])) : 2'b00)));
   wait_bound : assert property (@(posedge clk_i) !rst_ni || wait_ok);
+  arbitration : assert property (@(posedge clk_i) !rst_ni || arbitration_ok);
+  model_last : assert property (@(posedge clk_i) !rst_ni || last_ok);
   model_reads : assert property (@(posedge clk_i) !rst_ni || reads_ok);
   model_order : assert property (@(posedge clk_i) !rst_ni || order_ok);
   model_w_reg : assert property (@(posedge clk_i) !rst_ni || w_reg_ok);
@@ -474,6 +527,8 @@ module inu_fv_mem
   b_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(bvalid_i && bready) |=> wr_rsp_valid == 2'b00);
   wait_bound : assert property (@(posedge clk_i) disable iff (!rst_ni) wait_ok);
+  arbitration : assert property (@(posedge clk_i) disable iff (!rst_ni) arbitration_ok);
+  model_last : assert property (@(posedge clk_i) disable iff (!rst_ni) last_ok);
   model_reads : assert property (@(posedge clk_i) disable iff (!rst_ni) reads_ok);
   model_order : assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
   model_w_reg : assert property (@(posedge clk_i) disable iff (!rst_ni) w_reg_ok);
