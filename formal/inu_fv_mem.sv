@@ -1,4 +1,4 @@
-// Property harness of inu_mem: read limit, grants, write order, AXI hold rules and progress.
+// Property harness of inu_mem: read limit, grants, arbitration, W order, AXI holds and progress.
 module inu_fv_mem
   import inu_pkg::*;
 #(
