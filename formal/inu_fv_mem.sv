@@ -1,4 +1,4 @@
-// Property harness of inu_mem: read limit, grants, write order, AXI hold rules and progress.
+// Property harness of inu_mem: read limit, grants, arbitration, W order, AXI holds and progress.
 module inu_fv_mem
   import inu_pkg::*;
 #(
@@ -160,7 +160,11 @@ module inu_fv_mem
     end else begin
       rd_axi_out_q <= rd_axi_out_q + 6'(ar_hs) - 6'(r_last_hs);
       rd_all_out_q <= rd_all_out_q + 6'(rd_grant != '0) - 6'(r_last_hs);
-      wr_rsp_out_q <= wr_rsp_out_q + 4'(w_hs && wlast) - 4'(b_hs);
+      // Held once full, which frees B from then on. The master keeps no state for B, and a
+      // count that wrapped would hold B back.
+      if (wr_rsp_out_q != '1) begin
+        wr_rsp_out_q <= wr_rsp_out_q + 4'(w_hs && wlast) - 4'(b_hs);
+      end
     end
   end
 
@@ -215,6 +219,64 @@ module inu_fv_mem
   assign pop_ok = ((wr_pop[0] && (pop_due_q[0] == '0)) || (wr_pop[1] && (pop_due_q[1] == '0)))
                   == 1'b0;
 
+  // MODEL AGAINST THE MASTER
+  // Helper invariants tie the model counters and the write-order shadow to the master's
+  // own registers, which makes the properties inductive. They are asserted, never assumed,
+  // so the proof covers them too, and they read the master's internal names.
+  localparam int unsigned OrderDepth = 4;
+  localparam int unsigned OrderPtrW = $clog2(OrderDepth);
+
+  logic last_in_w;  // last beat of a popped burst still in the W register
+  logic [OrderPtrW-1:0] order_rd_ptr;
+  logic [OrderPtrW:0] order_level;
+  logic [1:0][OrderPtrW:0] order_queued;
+  logic [1:0][6:0] beats_due;
+  logic order_match;
+  logic reads_ok;
+  logic order_ok;
+  logic w_reg_ok;
+  logic pops_ok;
+
+  assign last_in_w = u_mem.w_valid_q && u_mem.w_last_q;
+  assign order_rd_ptr = u_mem.u_order.rd_ptr_q;
+  assign order_level = u_mem.order_level;
+
+  // Order queue against the shadow
+  always_comb begin
+    order_match = 1'b1;
+    order_queued = '0;
+    for (int i = 0; i < OrderDepth; i++) begin
+      if (i < 32'(order_level)) begin
+        order_match &= u_mem.u_order.mem_q[OrderPtrW'(32'(order_rd_ptr) + i)] ==
+            shadow_id_q[3'(32'(shadow_rd_q) + i + 32'(last_in_w))];
+        order_queued[u_mem.u_order.mem_q[OrderPtrW'(32'(order_rd_ptr) + i)]] += 1'b1;
+      end
+    end
+  end
+
+  // Beats owed per stream
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      beats_due[s] = ((u_mem.aw_valid_q && (u_mem.aw_id_q == 1'(s))) ? 7'(BurstBeats) : 7'd0) +
+          7'(order_queued[s]) * 7'(BurstBeats) -
+          ((!u_mem.order_empty && (u_mem.order_head == 1'(s))) ? 7'(u_mem.w_beat_q) : 7'd0);
+    end
+  end
+
+  assign reads_ok = (6'(u_mem.rd_out_q) == rd_axi_out_q + 6'(u_mem.ar_valid_q)) &&
+                    (rd_all_out_q == 6'(u_mem.rd_out_q)) &&
+                    (u_mem.rd_out_q <= 5'(MaxReadOut));
+  assign order_ok = order_match && (32'(order_level) + 32'(u_mem.aw_valid_q) <= OrderDepth) &&
+                    (u_mem.u_order.wr_ptr_q == OrderPtrW'(32'(order_rd_ptr) + 32'(order_level))) &&
+                    (shadow_count_q == 4'(order_level) + 4'(last_in_w)) &&
+                    (shadow_wr_q == shadow_rd_q + 3'(shadow_count_q)) &&
+                    (32'(u_mem.ring_backlog_q) == 32'(order_queued[STREAM_RING]));
+  assign w_reg_ok = (u_mem.w_beat_q == w_beat_q + 4'(u_mem.w_valid_q)) &&
+                    (!u_mem.w_valid_q || (u_mem.w_last_q == (u_mem.w_beat_q == '0))) &&
+                    (!u_mem.w_valid_q || (u_mem.w_data_q[0] == shadow_head)) &&
+                    (!u_mem.order_empty || (u_mem.w_beat_q == '0));
+  assign pops_ok = (pop_due_q[0] == beats_due[0]) && (pop_due_q[1] == beats_due[1]);
+
   // PROGRESS
   // A wait restarts when the other stream wins on strictly smaller slack,
   // which least-slack arbitration allows without bound, and when an urgent
@@ -258,12 +320,96 @@ module inu_fv_mem
     end
   end
 
+  // WAIT HELPERS
+  // With AXI always ready, a waiting read has been seen and has lost at most one tie, after
+  // which the tie goes its way. A write waits while W loads the beats granted ahead of it,
+  // one a cycle, or for one lost tie, so its wait plus the beats left to load never grows
+  // once TieCost is held back for a tie the other stream can still win. A burst in the AW
+  // register in front of an empty order queue counts one beat more, because it reaches the
+  // queue a cycle later.
+  localparam int unsigned ReadWaitCeiling = 2;  // one cycle unseen, one lost tie
+  localparam int unsigned TieCost = BurstBeats + 2;
+  localparam int unsigned WriteWaitCeiling = OrderDepth * BurstBeats + TieCost;
+
+  logic [6:0] w_backlog;
+  logic [1:0] rd_wait_helper;
+  logic [1:0] wr_wait_helper;
+  logic wait_helper_ok;
+
+  assign w_backlog = 7'(order_level) * 7'(BurstBeats) - 7'(u_mem.w_beat_q) +
+      (u_mem.aw_valid_q ? ((order_level == '0) ? 7'(BurstBeats + 1) : 7'(BurstBeats)) : 7'd0);
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      rd_wait_helper[s] = ((rd_wait_q[s] == '0) || u_mem.rd_seen_q[s]) &&
+                          (rd_wait_q[s] <= WaitW'(ReadWaitCeiling)) &&
+                          ((rd_wait_q[s] != WaitW'(ReadWaitCeiling)) ||
+                           (u_mem.ar_id_q != 1'(s)));
+      wr_wait_helper[s] = ((wr_wait_q[s] == '0) || u_mem.wr_seen_q[s]) &&
+                          (32'(wr_wait_q[s]) + 32'(w_backlog) +
+                           ((u_mem.aw_id_q == 1'(s)) ? TieCost : 0) <= WriteWaitCeiling);
+    end
+  end
+
+  assign wait_helper_ok = !PROGRESS || ((rd_wait_helper == '1) && (wr_wait_helper == '1));
+
   logic wait_ok;
 
   assign wait_ok = !PROGRESS || ((rd_wait_q[0] <= WaitW'(RD_WAIT_MAX)) &&
                                  (rd_wait_q[1] <= WaitW'(RD_WAIT_MAX)) &&
                                  (wr_wait_q[0] <= WaitW'(WR_WAIT_MAX)) &&
                                  (wr_wait_q[1] <= WaitW'(WR_WAIT_MAX)));
+
+  // ARBITRATION
+  // A grant goes to the smaller slack among the requests that were already up in the last
+  // cycle, and a tie to the stream that was not granted last. While a ring write is urgent,
+  // no read and no reference write is granted.
+  logic [1:0] rd_pend_q;  // up and not granted in the last cycle
+  logic [1:0] wr_pend_q;
+  logic rd_last_q;  // stream of the last grant
+  logic wr_last_q;
+  logic arbitration_ok;
+  logic last_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pend_q <= '0;
+      wr_pend_q <= '0;
+      rd_last_q <= 1'b0;
+      wr_last_q <= 1'b0;
+    end else begin
+      rd_pend_q <= rd_req_valid_i & ~rd_req_ready;
+      wr_pend_q <= wr_req_valid_i & ~wr_req_ready;
+      if (rd_grant != '0) begin
+        rd_last_q <= rd_grant[1];
+      end
+      if (wr_grant != '0) begin
+        wr_last_q <= wr_grant[1];
+      end
+    end
+  end
+
+  function automatic logic fair_grant(input logic other_pending, input logic [SlackW-1:0] slack,
+                                      input logic [SlackW-1:0] other_slack,
+                                      input logic granted_last);
+    return !other_pending || (slack < other_slack) || ((slack == other_slack) && !granted_last);
+  endfunction
+
+  always_comb begin
+    arbitration_ok = 1'b1;
+    for (int s = 0; s < 2; s++) begin
+      if (rd_grant[s]) begin
+        arbitration_ok &= !ring_urgent && fair_grant(rd_pend_q[1-s], rd_req[s].slack,
+                                                     rd_req[1-s].slack, rd_last_q == 1'(s));
+      end
+      if (wr_grant[s]) begin
+        arbitration_ok &= ring_urgent ? (s == STREAM_RING) :
+            fair_grant(wr_pend_q[1-s], wr_req[s].slack, wr_req[1-s].slack, wr_last_q == 1'(s));
+      end
+    end
+  end
+
+  assign last_ok = (rd_last_q == u_mem.ar_id_q) && (wr_last_q == u_mem.aw_id_q);
 
   // CONTRACT SIGNALS
   logic slave_ok;
@@ -328,8 +474,22 @@ module inu_fv_mem
   b_route : assert property (@(posedge clk_i) !past_ok ||
       (wr_rsp_valid == ($past(bvalid_i && bready) ? (2'b01 << $past(bid_i[0])) : 2'b00)));
   wait_bound : assert property (@(posedge clk_i) !rst_ni || wait_ok);
+  arbitration : assert property (@(posedge clk_i) !rst_ni || arbitration_ok);
+  model_last : assert property (@(posedge clk_i) !rst_ni || last_ok);
+  model_reads : assert property (@(posedge clk_i) !rst_ni || reads_ok);
+  model_order : assert property (@(posedge clk_i) !rst_ni || order_ok);
+  model_w_reg : assert property (@(posedge clk_i) !rst_ni || w_reg_ok);
+  model_pops : assert property (@(posedge clk_i) !rst_ni || pops_ok);
+  model_wait : assert property (@(posedge clk_i) !rst_ni || wait_helper_ok);
   reads_full : cover property (@(posedge clk_i) rst_ni && (rd_axi_out_q == 6'(MaxReadOut)));
-  writes_queued : cover property (@(posedge clk_i) rst_ni && (shadow_count_q == 4'd5));
+  // Five bursts need a W stall, which the always-ready run never has
+  if (!PROGRESS) begin : g_queued
+    writes_queued : cover property (@(posedge clk_i) rst_ni && (shadow_count_q == 4'd5));
+  end
+  read_wait_tie : cover property (@(posedge clk_i) rst_ni &&
+      ((rd_wait_q[0] == WaitW'(ReadWaitCeiling)) || (rd_wait_q[1] == WaitW'(ReadWaitCeiling))));
+  write_wait_burst : cover property (@(posedge clk_i) rst_ni &&
+      (wr_wait_q[STREAM_REF] > WaitW'(BurstBeats)));
 `else
   // CONTRACT
   slave_legal : assume property (@(posedge clk_i) disable iff (!rst_ni) slave_ok);
@@ -367,9 +527,20 @@ module inu_fv_mem
   b_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(bvalid_i && bready) |=> wr_rsp_valid == 2'b00);
   wait_bound : assert property (@(posedge clk_i) disable iff (!rst_ni) wait_ok);
+  arbitration : assert property (@(posedge clk_i) disable iff (!rst_ni) arbitration_ok);
+  model_last : assert property (@(posedge clk_i) disable iff (!rst_ni) last_ok);
+  model_reads : assert property (@(posedge clk_i) disable iff (!rst_ni) reads_ok);
+  model_order : assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+  model_w_reg : assert property (@(posedge clk_i) disable iff (!rst_ni) w_reg_ok);
+  model_pops : assert property (@(posedge clk_i) disable iff (!rst_ni) pops_ok);
+  model_wait : assert property (@(posedge clk_i) disable iff (!rst_ni) wait_helper_ok);
   reads_full : cover property (@(posedge clk_i) disable iff (!rst_ni)
       rd_axi_out_q == 6'(MaxReadOut));
   writes_queued : cover property (@(posedge clk_i) disable iff (!rst_ni) shadow_count_q == 4'd5);
+  read_wait_tie : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_wait_q[0] == WaitW'(ReadWaitCeiling) || rd_wait_q[1] == WaitW'(ReadWaitCeiling));
+  write_wait_burst : cover property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_wait_q[STREAM_REF] > WaitW'(BurstBeats));
 `endif
 
 endmodule
