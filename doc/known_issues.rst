@@ -32,7 +32,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
-- The proofs of ``inu_mem`` and of the ring queue are bounded (depths 24 and 40). Slot reuse needs 129 allocations, which is beyond the bound, so it is checked only in simulation, and that each ring line is read once is checked by assertions and the memory model, not proved.
+- The proof of the ring queue is bounded (depth 40). Slot reuse needs 129 allocations, which is beyond the bound, so it is checked only in simulation, and that each ring line is read once is checked by assertions and the memory model, not proved.
 - While a ring burst waits for its write data, ``inu_mem`` issues no new read. A memory too slow for the input rate can therefore hold reads back for as long as it stays slow. Reads then wait, and the short FIFO absorbs the delay.
 
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.
