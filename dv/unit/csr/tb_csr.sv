@@ -147,6 +147,9 @@ module tb_csr;
   logic side_overrun = 0;
   logic side_nocontext = 0;
   inu_err_evt_t side_evt = '0;
+  int side_level_at = 1;  // short FIFO level: -1 in the setup cycle, 0 in the access cycle
+  logic [ColW-1:0] side_level = '0;
+  logic [ColW-1:0] held_level = '0;
   int last_waits;
 
   task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
@@ -158,8 +161,12 @@ module tb_csr;
     paddr = addr;
     pwdata = data;
     pstrb = write ? strb : 4'b0000;
+    held_level = sfifo_level;
+    if (side_level_at == -1) sfifo_level = side_level;
     @(negedge clk);
     penable = 1'b1;
+    if (side_level_at == -1) sfifo_level = held_level;
+    if (side_level_at == 0) sfifo_level = side_level;
     ctx_alloc = side_alloc;
     stat_publish = side_publish;
     stat_overrun = side_overrun;
@@ -191,6 +198,8 @@ module tb_csr;
     side_overrun = 1'b0;
     side_nocontext = 1'b0;
     side_evt = '0;
+    if (side_level_at == 0) sfifo_level = held_level;
+    side_level_at = 1;
   endtask
 
   task automatic wr(input logic [11:0] addr, input logic [31:0] data,
@@ -797,6 +806,21 @@ module tb_csr;
     expect_rd(12'(INU_REG_SFIFO_PEAK), 3840, "peak");
     wr(12'(INU_REG_SFIFO_PEAK), 32'hFFFF);
     expect_rd(12'(INU_REG_SFIFO_PEAK), 7, "peak after clear");
+    // a one-cycle level of 200 over a held peak of 3, before, in and after the clearing write
+    sfifo_level = 13'd3;
+    wr(12'(INU_REG_SFIFO_PEAK), 0);
+    side_level = 13'd200;
+    side_level_at = -1;
+    wr(12'(INU_REG_SFIFO_PEAK), 0);
+    expect_rd(12'(INU_REG_SFIFO_PEAK), 3, "new peak in the cycle before the write");
+    side_level_at = 0;
+    wr(12'(INU_REG_SFIFO_PEAK), 0);
+    expect_rd(12'(INU_REG_SFIFO_PEAK), 3, "write in the cycle of a new peak clears");
+    wr(12'(INU_REG_SFIFO_PEAK), 0);
+    sfifo_level = 13'd200;
+    @(negedge clk);
+    sfifo_level = 13'd3;
+    expect_rd(12'(INU_REG_SFIFO_PEAK), 200, "new peak in the cycle after the write");
     sfifo_level = '0;
   endtask
 
