@@ -16,6 +16,12 @@ Features and cases
    * - Plain path through the ring, the default build and both test builds
      - ``smoke``, ``smoke_1280_10_8``, ``smoke_4096_14_64``, ``strip_3840``
      -
+   * - Black level and programmed 33-knot linearization per exposure, changed every frame
+     - ``pwl_knots`` (12 bits), ``pwl_knots_10`` (10 bits, 66-pixel lines with a partly used byte at the end of each ring line)
+     -
+   * - DRAM layout: ring and reference addresses, packing, strobes and zero fill
+     - every case through the DRAM layout checker, contents compared wherever the model follows every line
+     -
    * - Stagger from 0 to ``MAX_STAGGER``
      - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``max_stagger8_dense``
      - ``stagger_0``, ``stagger_max``
@@ -32,7 +38,7 @@ Features and cases
      - ``stats_b2b``, ``stats_lock``
      - ``stat_lock_overrun``
    * - Register shadowing and contexts
-     - ``regs_b2b``, ``width_change_ring``, ``enable_between``
+     - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak)
      -
    * - Geometry errors, cut and missing frames
      - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``

@@ -7,8 +7,8 @@ Environment
 -----------
 
 - ``dv/model``: the fixed-point NumPy model (``inu_model.py``), the float64 model of the same algorithms (``inu_float.py``), the scene generator (gradients, step edges, moving rectangles, Poisson-Gaussian noise on fixed seeds), the case generator and the target measurements.
-- ``dv/tests/cases``: one JSON file per test case, kept in the repository and not generated. The generator expands it into ``stim.txt`` and ``expect.txt`` in the build folder.
-- ``dv/tb``: the testbench top ``tb_top``, the stream BFM, the AXI4 slave memory model, the APB BFM, the scoreboard and the cycle watchdog.
+- ``dv/tests/cases``: one JSON file per test case, kept in the repository and not generated. The generator expands it into ``stim.txt``, ``expect.txt`` and ``dram.txt`` in the build folder.
+- ``dv/tb``: the testbench top ``tb_top``, the stream BFM, the AXI4 slave memory model, the DRAM layout checker, the APB BFM, the scoreboard and the cycle watchdog.
 - ``dv/unit``: unit testbenches of the hardest units.
 
 Stimulus file
@@ -56,6 +56,19 @@ Expectation file
 A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the seed, the scene, register settings, timing (``blank``, ``dense`` or ``line`` with 3,333-cycle line slots, jitter), memory settings, output readiness, and per frame the geometry, stagger, register changes, injected faults and stalls. A ``measure`` field names the target that ``measure.py`` computes from ``out.txt``. With ``nr_rule`` set, the generator writes ``NR_CKNEE``, ``NR_CSLOPE`` and both high scales by the firmware rule of the datapath note. Statistics are checked with ``P``, ``R`` and ``W`` lines only: after the frame count in ``FRAME_STATUS`` and ``STAT_READY`` are seen, the check sets ``STAT_LOCK``, reads the bins and zones, unlocks and clears ``STAT_READY``.
 
 A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
+
+DRAM layout file
+----------------
+
+The model lists, in the order the block must write them, every ring line that the ingress accepts and every reference row that a frame with ``TNR_EN`` writes, packed by the generator as the DRAM layout of the interface note gives it, and for every filtered frame the reference rows and bursts that its output rows need. A line cut by an abort or a release is listed as partial, with only the bytes it received. ``Z`` marks a reset. The checker ``inu_tb_dram_check`` takes every AXI burst at the ports and compares it with that list:
+
+- Every ring address must be ``RING_BASE`` + 256 · (P_ring · s + b) with s below 128 and b below the line's bursts, P_ring computed by the checker from the build parameters. A line's bursts go to one slot in order from burst 0, and lines are written in the order they were accepted. A partial line may be written in part or not at all.
+- Every written byte of a line or row must equal the packed value, with its strobe high. Bytes past the line's last bit must have their strobe low, and the bits of a partly used byte past the last pixel must be 0.
+- Every reference write must fall in a row of a buffer that a frame writes, each burst once per frame, and every row of a frame must be written by the end of the case.
+- Every reference read must fall in a row that a filtered frame reads at its offset, and every burst that the model needs for an output row must be read. The checker does not know which frame is in progress, so a read is matched against every filtered frame between two resets, and a stray read of a bypassed frame passes where another frame reads the same row of the same buffer.
+- A ring read must name a slot holding a checked line and a burst below that line's count.
+
+Cases that overflow lose lines at times the model does not follow (the frames expected as ``any`` and the counters set by hand), so there the file carries no contents and only the addresses are checked. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.
 
 The testbench writes every output beat to ``out.txt`` as ``cycle data user last`` for the target measurements.
 

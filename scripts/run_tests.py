@@ -199,7 +199,7 @@ def run_case(name, path, case, binary, build_reason, coverage, timeout):
     start = time.time()
     out = os.path.join(BUILD, "run", name)
     os.makedirs(out, exist_ok=True)
-    for stale in ("stim.txt", "expect.txt", "out.txt", "sim.log", "coverage.dat", "run.log"):
+    for stale in ("stim.txt", "expect.txt", "dram.txt", "out.txt", "sim.log", "coverage.dat", "run.log"):
         if os.path.exists(os.path.join(out, stale)):
             os.remove(os.path.join(out, stale))
     log = os.path.join(out, "run.log")
@@ -217,7 +217,7 @@ def run_case(name, path, case, binary, build_reason, coverage, timeout):
     code, text = run([sys.executable, gen, path, out], ROOT, log, timeout)
     if code != 0:
         return fail("gen_case " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
-    for need in ("stim.txt", "expect.txt"):
+    for need in ("stim.txt", "expect.txt", "dram.txt"):
         if not os.path.exists(os.path.join(out, need)):
             return fail(f"gen_case wrote no {need}")
 

@@ -641,6 +641,54 @@ def format_expect(outputs, frames, resets=(), maybe=()):
     return "\n".join(lines) + "\n"
 
 
+# DRAM LAYOUT
+# Lines and rows are packed from their first pixel, the first pixel in the lowest bits of the
+# lowest byte, and a 128-bit word holds bytes 16k to 16k + 15 of the line.
+def pack_words(pixels, bits):
+    value = 0
+    for i, p in enumerate(pixels):
+        value |= (int(p) & ((1 << bits) - 1)) << (bits * i)
+    nbits = bits * len(pixels)
+    words = -(-nbits // 128)
+    return nbits, ["%032x" % ((value >> (128 * k)) & ((1 << 128) - 1)) for k in range(words)]
+
+
+def layout_checked(case, frames):
+    """Whether the model knows every line and row the block writes. Overflow cases drop lines
+    at times the model does not follow, so they get the address checks only."""
+    if case.get("final", {}).get("counters"):
+        return False
+    return all(fr.get("expect", {}).get("mode", "exact") not in ("any", "struct") for fr in frames)
+
+
+def format_dram(records, in_bits, content):
+    lines = ["content %d" % int(content), "ring_base %x" % RING_BASE]
+    for r in records:
+        kind = r[0]
+        if kind == "Z":
+            lines.append("Z")
+        elif kind in ("ring", "ring_part"):
+            nbits, words = pack_words(r[2], in_bits)
+            lines.append("%s %d %d %d %s" % (kind, r[1], nbits, len(words), " ".join(words)))
+        elif kind == "ref_write":
+            _, base, width, height, codes = r
+            rows = [pack_words(row, im.REF_BITS) for row in codes]
+            lines.append("ref_write %x %d %d %d" % (base, width, height, len(rows)))
+            for nbits, words in rows:
+                lines.append("row %d %d %s" % (nbits, len(words), " ".join(words)))
+        elif kind == "ref_read":
+            _, base, width, height, all_rows, rows, bursts = r
+            allowed = sorted(set(int(v) for v in all_rows))
+            needed = sorted(set(int(v) for v in rows))
+            lines.append("ref_read %x %d %d %d %s %d %s %d %s" % (
+                base, width, height, len(allowed), " ".join(map(str, allowed)), len(needed),
+                " ".join(map(str, needed)), len(bursts), " ".join(map(str, bursts))))
+        else:
+            raise ValueError("unknown DRAM record %r" % (kind,))
+    lines.append("end")
+    return "\n".join(lines) + "\n"
+
+
 def cover_points(case, model, frames, b):
     """Cover points that this case reaches in frames whose output is compared."""
     def mode(of):
@@ -681,6 +729,8 @@ def generate(case, outdir, seed=None):
         f.write(format_stim(cmds))
     with open(os.path.join(outdir, "expect.txt"), "w") as f:
         f.write(format_expect(outputs, frames, model.resets, b.maybe))
+    with open(os.path.join(outdir, "dram.txt"), "w") as f:
+        f.write(format_dram(model.dram, b.in_bits, layout_checked(case, frames)))
     meta = {
         "build": {"MAX_WIDTH": b.max_width, "IN_BITS": b.in_bits, "MAX_STAGGER": b.max_stagger},
         "frames": [{"tag": of.tag, "lines": int(of.data.shape[0]), "width": int(of.data.shape[1]),

@@ -135,6 +135,7 @@ class Model:
         self.published = []  # (tag or None, stats) in publish order
         self.resets = []  # (outputs before the reset, tags of the frames it cut)
         self.cover = {}  # cover point -> frames that reached it
+        self.dram = []  # ring lines and reference rows in the order the block must write them
 
     # RESET
     # Everything but the record of past outputs returns to its reset state. Frames whose short
@@ -144,10 +145,11 @@ class Model:
         if self.ex[SHORT].frame is not None and self.ex[SHORT].state != "idle" \
                 and self.ex[SHORT].frame.tag not in cut and not self.ex[SHORT].frame.ended:
             cut.append(self.ex[SHORT].frame.tag)
-        keep = (self.outputs, self.published, self.mem_faults, self.resets, self.cover)
+        keep = (self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram)
         Model.__init__(self, self.max_width, self.in_bits, self.max_stagger)
-        self.outputs, self.published, self.mem_faults, self.resets, self.cover = keep
+        self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram = keep
         self.resets.append((len(self.outputs), cut))
+        self.dram.append(("Z",))
 
     # REGISTERS
     def count_error(self, k):
@@ -244,8 +246,10 @@ class Model:
         if len(beats) < half:
             f.ctx.record("GEOM_L")
             f.lines.append(None)
+            self.dram.append(("ring_part", f.width, np.array(beats, np.int64).reshape(-1)))
         else:
             f.lines.append(np.array(beats, np.int64).reshape(-1))
+            self.dram.append(("ring", f.width, f.lines[-1]))
         if not f.paired and len(f.lines) > f.stagger + 2:
             self.release(f)
             return
@@ -279,7 +283,10 @@ class Model:
         lf.closed = True
         lf.ctx.record("MISSING")
         if self.ex[LONG].frame is lf:
-            self.ex[LONG].state = "drop"
+            ex = self.ex[LONG]
+            if ex.state == "frame" and ex.line and not ex.skip_to_last:
+                self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
+            ex.state = "drop"
 
     def start_frame(self, dest, tag):
         ex = self.ex[dest]
@@ -455,6 +462,8 @@ class Model:
             y = merged
         else:
             codes, ys, xs = px.ref_gather(rbuf.codes, width, height, cfg["DXs"], cfg["DYs"])
+            self.dram.append(("ref_read", rbuf.base, width, height, ys, ys[:rows],
+                              ref_read_bursts(width, cfg["DXs"])))
             codes = codes[:rows]
             ys = ys[:rows]
             y = px.tnr_pixels(merged, codes, rbuf.comp, cfg)
@@ -486,6 +495,7 @@ class Model:
         full[:rows] = code[:height]
         wbuf.codes = full
         wbuf.fail_rows = {row for kind, row, _ in faults if kind == "ref_w"}
+        self.dram.append(("ref_write", wbuf.base, width, height, code[:rows]))
         if wbuf.fail_rows:
             ctx.record("REF_ERR", late=True)
         self.last_written = wb

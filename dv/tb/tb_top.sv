@@ -230,6 +230,26 @@ module tb_top
       .rready_i (rready)
   );
 
+  inu_tb_dram_check #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .IN_BITS  (IN_BITS)
+  ) u_dram (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wvalid_i (wvalid),
+      .wready_i (wready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arvalid_i(arvalid),
+      .arready_i(arready)
+  );
+
   inu_tb_scoreboard u_sb (
       .clk_i   (clk),
       .rst_ni  (rst_n),
@@ -363,6 +383,7 @@ module tb_top
     #(Period / 4);
     rst_n = 1'b0;
     u_sb.reset_point();
+    u_dram.reset_point();
     repeat (n) @(posedge clk);
     #(Period / 4);
     rst_n = 1'b1;
@@ -459,6 +480,7 @@ module tb_top
     end
     quiet_since = cycle;
     while (cycle - quiet_since < drain_cycles) @(posedge clk);
+    u_dram.final_check();
     finished_ok = 1'b1;
   endtask
 
@@ -495,7 +517,8 @@ module tb_top
     $display("tb_top: MAX_WIDTH %0d IN_BITS %0d MAX_STAGGER %0d, case %s, seed %0d", MAX_WIDTH,
              IN_BITS, MAX_STAGGER, case_dir, seed);
     max_cycles = '1;
-    if (load_stim({case_dir, "/stim.txt"}) && u_sb.load({case_dir, "/expect.txt"})) begin
+    if (load_stim({case_dir, "/stim.txt"}) && u_sb.load({case_dir, "/expect.txt"})
+        && u_dram.load({case_dir, "/dram.txt"})) begin
       if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
         max_cycles = 3 * est_cycles + 500000;
       end
@@ -515,6 +538,7 @@ module tb_top
     $display("tb_top: %0d cycles, %0d output beats, %0d input beats, %0d APB accesses (%0d wait states)",
              cycle, u_sb.beats_seen, u_stream.beats_sent, u_apb.accesses, u_apb.wait_states);
     u_mem.report();
+    u_dram.report();
     $display("cover: resets %0d, with reads outstanding %0d, cutting an output frame %0d", resets_seen,
              resets_with_reads, u_sb.resets_cut);
     if (error_count == 0 && finished_ok) begin
