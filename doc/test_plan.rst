@@ -17,7 +17,7 @@ Features and cases
      - ``smoke``, ``smoke_1280_10_8``, ``smoke_4096_14_64``, ``strip_3840``
      -
    * - Black level and programmed 33-knot linearization per exposure, changed every frame
-     - ``pwl_knots`` (12 bits), ``pwl_knots_10`` (10 bits, 66-pixel lines with a partly used byte at the end of each ring line)
+     - ``pwl_knots`` (12 bits), ``pwl_knots_10`` and ``pwl_knots_14`` (10 and 14 bits, with 66-pixel lines in the first frame, so that a ring line ends in a partly used byte)
      -
    * - DRAM layout: ring and reference addresses, packing, strobes and zero fill
      - every case through the DRAM layout checker, contents compared wherever the model follows every line
