@@ -35,23 +35,25 @@ module inu_tb_dram_check
   // EXPECTED CONTENTS
   // A ring line is whole (every burst checked) or partial (a line cut by an abort or a release,
   // of which only the bytes it received are known and which may be written in part or not at all).
-  class ring_line_c;
+  class words_c;
+    word_t words[$];
+  endclass
+
+  class ring_line_c extends words_c;
     bit partial;
     int unsigned width;
     int unsigned nbits;
     int unsigned gen;
-    word_t words[$];
   endclass
 
-  class ref_write_c;
+  class ref_write_c extends words_c;
     u64_t base;
     int unsigned width;
     int unsigned height;
     int unsigned rows;  // rows with known contents, fewer than height for a frame cut short
     int unsigned pitch;
     int unsigned gen;
-    int unsigned row_words;
-    word_t words[$];  // row r, word k at r * row_words + k
+    int unsigned row_words;  // row r, word k is words[r * row_words + k]
     bit seen[];
   endclass
 
@@ -92,6 +94,8 @@ module inu_tb_dram_check
   int unsigned awid_q[$];
   word_t w_data[$];
   logic [15:0] w_strb[$];
+  word_t data[Beats];  // the write burst being checked
+  logic [15:0] strb[Beats];
 
   // statistics
   longint unsigned ring_writes = 0;
@@ -198,65 +202,76 @@ module inu_tb_dram_check
 
   // LAYOUT OF ONE BURST
   // Byte j of a line is byte j mod 16 of word floor(j / 16). Bytes of the line carry their
-  // strobe, and bytes past the line's last bit have it low.
-  function automatic bit check_burst_bytes(
-      input string what, input word_t exp_words[$], input int unsigned nbits, input bit partial,
-      input int unsigned burst, input word_t data[$], input logic [15:0] strb[$]);
+  // strobe, and bytes past the line's last bit have it low. The line's words start at
+  // first_word of words. The message is formatted only on a mismatch, because this runs for
+  // every burst.
+  function automatic bit check_burst_bytes(input string what, input int unsigned index,
+                                           input words_c line, input int unsigned first_word,
+                                           input int unsigned nbits, input bit partial,
+                                           input int unsigned burst);
     int unsigned nbytes;
+    int unsigned nwords;
     nbytes = partial ? nbits / 8 : ceil_div(nbits, 8);
+    nwords = ceil_div(nbits, 128);
     for (int unsigned k = 0; k < Beats; k++) begin
       int unsigned word;
+      int unsigned covered;
+      logic [15:0] must;
+      word_t byte_mask;
+      word_t want;
       word = burst * Beats + k;
-      for (int unsigned i = 0; i < 16; i++) begin
-        int unsigned byte_index;
-        logic [7:0] got;
-        logic [7:0] want;
-        byte_index = 16 * word + i;
-        got = data[k][8*i+:8];
-        want = word < exp_words.size() ? exp_words[word][8*i+:8] : 8'h00;
-        if (byte_index < nbytes) begin
-          bytes_compared++;
-          if (!strb[k][i] || got !== want) begin
+      want = word < nwords ? line.words[first_word+word] : '0;
+      covered = nbytes > 16 * word ? nbytes - 16 * word : 0;
+      if (covered > 16) covered = 16;
+      must = 16'((32'd1 << covered) - 1);
+      for (int unsigned i = 0; i < 16; i++) byte_mask[8*i+:8] = {8{must[i]}};
+      bytes_compared += covered;
+      if ((strb[k] & must) !== must || ((data[k] ^ want) & byte_mask) !== '0
+          || (!partial && (strb[k] & ~must) !== '0)) begin
+        for (int unsigned i = 0; i < 16; i++) begin
+          if (must[i] && (strb[k][i] !== 1'b1 || data[k][8*i+:8] !== want[8*i+:8])) begin
             tb_fail($sformatf(
-                    "%s: burst %0d beat %0d byte %0d (line byte %0d) strobe %0d data %02h, expected strobe 1 data %02h",
+                    "%s %0d: burst %0d beat %0d byte %0d (line byte %0d) strobe %0d data %02h, expected strobe 1 data %02h",
                     what,
+                    index,
                     burst,
                     k,
                     i,
-                    byte_index,
+                    16 * word + i,
                     strb[k][i],
-                    got,
-                    want
+                    data[k][8*i+:8],
+                    want[8*i+:8]
                     ));
             return 1'b0;
           end
-        end else if (!partial && strb[k][i]) begin
-          tb_fail($sformatf(
-                  "%s: burst %0d beat %0d byte %0d (line byte %0d) has its strobe high past the line's %0d bytes",
-                  what,
-                  burst,
-                  k,
-                  i,
-                  byte_index,
-                  nbytes
-                  ));
-          return 1'b0;
+          if (!must[i] && strb[k][i] !== 1'b0) begin
+            tb_fail($sformatf(
+                    "%s %0d: burst %0d beat %0d byte %0d (line byte %0d) has its strobe high past the line's %0d bytes",
+                    what,
+                    index,
+                    burst,
+                    k,
+                    i,
+                    16 * word + i,
+                    nbytes
+                    ));
+            return 1'b0;
+          end
         end
       end
     end
     return 1'b1;
   endfunction
 
-  function automatic bit burst_matches(input ring_line_c l, input word_t data[$],
-                                       input logic [15:0] strb[$]);
+  function automatic bit burst_matches(input ring_line_c l);
     int unsigned nbytes;
     nbytes = l.partial ? l.nbits / 8 : ceil_div(l.nbits, 8);
     for (int unsigned k = 0; k < Beats; k++) begin
       for (int unsigned i = 0; i < 16; i++) begin
         if (16 * k + i < nbytes) begin
-          if (!strb[k][i] || data[k][8*i+:8] !== (k < l.words.size() ? l.words[k][8*i+:8] : 8'h00))
+          if (strb[k][i] !== 1'b1 || data[k][8*i+:8] !== (k < l.words.size() ? l.words[k][8*i+:8] : 8'h00))
             return 1'b0;
-        end else if (!l.partial && strb[k][i]) begin
+        end else if (!l.partial && strb[k][i] !== 1'b0) begin
           return 1'b0;
         end
       end
@@ -285,8 +300,7 @@ module inu_tb_dram_check
     return 1'b1;
   endfunction
 
-  function automatic void ring_write(input u64_t addr, input word_t data[$],
-                                     input logic [15:0] strb[$]);
+  function automatic void ring_write(input u64_t addr);
     int unsigned slot;
     int unsigned burst;
     ring_writes++;
@@ -312,7 +326,7 @@ module inu_tb_dram_check
       end
       pos = ring_pos;
       while (pos < ring_q.size() && ring_q[pos].gen == gen && ring_q[pos].partial && !burst_matches(
-          ring_q[pos], data, strb
+          ring_q[pos]
       )) begin
         pos++;
       end
@@ -365,15 +379,7 @@ module inu_tb_dram_check
       return;
     end
     void'(check_burst_bytes(
-        $sformatf(
-            "ring line %0d slot %0d", ring_cur_index, slot
-        ),
-        ring_cur.words,
-        ring_cur.nbits,
-        ring_cur.partial,
-        burst,
-        data,
-        strb
+        "ring line", ring_cur_index, ring_cur, 0, ring_cur.nbits, ring_cur.partial, burst
     ));
     ring_next++;
   endfunction
@@ -415,8 +421,7 @@ module inu_tb_dram_check
     return 1'b1;
   endfunction
 
-  function automatic void ref_write(input u64_t addr, input word_t data[$],
-                                    input logic [15:0] strb[$]);
+  function automatic void ref_write(input u64_t addr);
     int unsigned row;
     int unsigned burst;
     bit region;
@@ -431,20 +436,8 @@ module inu_tb_dram_check
       if (f.seen[row*f.pitch+burst]) continue;
       f.seen[row*f.pitch+burst] = 1'b1;
       if (row < f.rows) begin
-        word_t row_words[$];
-        for (int unsigned k = 0; k < f.row_words; k++)
-        row_words.push_back(f.words[row*f.row_words+k]);
-        void'(check_burst_bytes(
-            $sformatf(
-                "reference write 0x%010h (base 0x%010h row %0d)", addr, f.base, row
-            ),
-            row_words,
-            f.width * RefBits,
-            1'b0,
-            burst,
-            data,
-            strb
-        ));
+        void'(check_burst_bytes("reference row", row, f, row * f.row_words, f.width * RefBits, 1'b0,
+                                burst));
       end
       return;
     end
@@ -598,20 +591,16 @@ module inu_tb_dram_check
         w_strb.push_back(wstrb_i);
       end
       while (aw_q.size() != 0 && w_data.size() >= Beats) begin
-        word_t data[$];
-        logic [15:0] strb[$];
         u64_t addr;
         int unsigned id;
-        data.delete();  // block variables of an always block are static
-        strb.delete();
         for (int k = 0; k < Beats; k++) begin
-          data.push_back(w_data.pop_front());
-          strb.push_back(w_strb.pop_front());
+          data[k] = w_data.pop_front();
+          strb[k] = w_strb.pop_front();
         end
         addr = aw_q.pop_front();
         id   = awid_q.pop_front();
-        if (id == 0) ring_write(addr, data, strb);
-        else ref_write(addr, data, strb);
+        if (id == 0) ring_write(addr);
+        else ref_write(addr);
       end
       if (arvalid_i && arready_i) begin
         if (arid_i == 0) ring_read(u64_t'(araddr_i));
