@@ -366,10 +366,9 @@ Each fault of the design review names the run that must cover it.
 Gaps
 ----
 
-- The DRAM layout of the interface note (slot and row addresses, bit packing, the strobes of a line's last burst and the zero fill past its last pixel) is checked only for consistency, because data read back must equal the data written. ``unit/stg`` checks that ring writes fall in the 128 slots at the specified pitch, and nothing compares reference addresses or packed words with the layout.
-- No top-level case programs linearization knots other than the reset set, so the path from the ``PWL_L`` and ``PWL_S`` registers to the pixels is covered only in pieces (``unit/csr`` for the registers, ``unit/rx`` for the conditioning).
 - The invariant that shadowed registers change only at start of frame has no concurrent assertion in the RTL.
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - The bandwidth runs are two frames of 24 lines each, and the reference read stream runs only in the second frame.
 - Build parameters are tested at the ends of their ranges and at the default, not in between.
-- No test writes ``SFIFO_PEAK`` in the cycle of a new peak, one of the collisions that the interface states.
+- A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in ``unit/csr``, because the short FIFO level is not visible at the ports.
+- The DRAM layout checker compares only addresses in the three overflow cases, because the model does not follow which lines an overflow drops, and matches a reference read against every filtered frame since reset rather than the frame in progress.
