@@ -515,7 +515,7 @@ Each case below sets its error class on the frame named and counts that frame on
      - The long frame is released with its ring slots and context, and its remaining lines are discarded.
    * - Short start of frame with no long frame holding S to S + 2 lines
      - ``MISSING`` on the short frame
-     - The frame is joined with the long exposure absent on every line. Older unpaired long frames are released.
+     - The frame is joined with the long exposure absent on every line. A long frame in progress that holds fewer than S lines is kept, so a later short start of frame can still pair with it. Such a frame is released as above once it passes S + 2 lines, or when the next long start of frame cuts it (then with ``GEOM_L`` as well).
    * - Start of frame with no free context
      - ``MISSING`` (interrupt and counter only)
      - That exposure's frame is discarded.
