@@ -290,6 +290,12 @@ class Model:
 
     def start_frame(self, dest, tag):
         ex = self.ex[dest]
+        if dest == LONG:
+            # An unpaired long frame that this start of frame cuts can never pair, because only
+            # the frame in progress can.
+            for lf in self.longs:
+                if not lf.paired and not lf.released:
+                    self.release(lf)
         ex.state = "frame"
         ex.line = []
         if dest == LONG:
@@ -305,10 +311,15 @@ class Model:
             if (not cand.paired and not cand.released
                     and cand.stagger <= lines <= cand.stagger + 2):
                 partner = cand
+        current = self.ex[LONG].frame
         for lf in self.longs:
-            if lf is not partner and not lf.paired and not lf.released:
-                self.release(lf)
-        self.longs = [lf for lf in self.longs if lf is partner or (lf.paired and not lf.closed)]
+            if lf is partner or lf.paired or lf.released:
+                continue
+            # A long frame in progress short of S lines is kept for a later short start of frame
+            if lf is current and not lf.closed and len(lf.lines) < lf.stagger:
+                continue
+            self.release(lf)
+        self.longs = [lf for lf in self.longs if lf is partner or not lf.closed]
         if partner is not None:
             partner.paired = True
             ctx = partner.ctx

@@ -174,6 +174,49 @@ def test_pairing():
     assert np.all(m.outputs[1].data == (25 * 16 * 256 + 128) >> 8)
 
 
+def test_pairing_kept():
+    m = im.Model(3840, 12, 64)
+    f = m.fields
+    values = f.reset()
+    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": 2}))
+    for addr in f.addrs_of(["WIDTH", "STAGGER"]):
+        m.apb_write(addr, f.word(values, addr))
+    m.apb_write(regs.ADDR["CTRL"], 3)
+    missing, geom_l, geom_s = (regs.ERR_BIT[k] for k in ("MISSING", "GEOM_L", "GEOM_S"))
+
+    def line(dest, sof, value, beats=32):
+        for k in range(beats):
+            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), 0)
+
+    # one long line, a short frame of one beat, then the short frame that pairs at two lines
+    line(im.LONG, True, 100)
+    line(im.SHORT, True, 25, beats=1)
+    line(im.LONG, False, 100)
+    for y in range(8):
+        line(im.SHORT, y == 0, 25)
+        if y + 2 < 8:
+            line(im.LONG, False, 100)
+    assert [o.err for o in m.outputs] == ["1", "0"] and len(m.outputs[0].data) == 1
+    assert m.err_cnt[missing] == 1 and m.err_cnt[geom_s] == 1 and m.err_cnt[geom_l] == 0
+
+    # a kept long frame cut by the next long start of frame is released with GEOM_L
+    line(im.LONG, True, 100)
+    for y in range(8):
+        line(im.SHORT, y == 0, 25)
+    assert m.err_cnt[missing] == 2 and m.err_cnt[geom_l] == 0
+    line(im.LONG, True, 100)
+    assert m.err_cnt[missing] == 3 and m.err_cnt[geom_l] == 1
+
+    # a kept long frame that passes S + 2 lines is released without GEOM_L
+    for y in range(8):
+        line(im.SHORT, y == 0, 25)
+    for y in range(4):
+        line(im.LONG, False, 100)
+    assert m.err_cnt[missing] == 5 and m.err_cnt[geom_l] == 1
+    line(im.LONG, True, 100)
+    assert m.err_cnt[missing] == 5 and m.err_cnt[geom_l] == 1
+
+
 def test_float_model():
     comp = (128, 16, 4, 131072)
     x = np.linspace(0, (1 << 20) - 1, 1000)
