@@ -202,13 +202,14 @@ class Builder:
         self.idle(16)
 
         count = len(frames)
-        long_lines, short_lines = [], []
+        long_lines, short_lines, first_short = [], [], []
         for index, fr in enumerate(frames):
             s = fr["settings"]
             lng, sht = self.raw_frames(fr, index)
             faults = fr.get("faults", [])
             long_lines.append(self.lines_of(lng, s["WIDTH"], s["HEIGHT"], faults, "L"))
             short_lines.append(self.lines_of(sht, s["WIDTH"], s["HEIGHT"], faults, "S"))
+            first_short.append(sht[0].reshape(-1, 2))
 
         extra = [int(self.rng.integers(0, 2)) if lead_extra == "random" else int(lead_extra) for _ in frames]
         fl = nl = fs = ns = 0
@@ -359,6 +360,16 @@ class Builder:
             else:
                 nl += 1
                 emitted_long[fl] = nl
+                early = [e for e in fr.get("early_short", []) if e["after_long"] == nl]
+                for e in early:
+                    # A short start of frame cut to a few beats, ahead of the frame's own short
+                    # exposure, while the long frame holds fewer than S lines
+                    self.idle(hblank)
+                    for k in range(e.get("beats", 1)):
+                        self.cmds.append(("B", SHORT, int(first_short[f][k][0]), int(first_short[f][k][1]),
+                                          int(k == 0), 0, f))
+                        self.cycle += 1
+                    self.idle(e.get("gap", 0))
                 if nl == len(long_lines[fl]):
                     fl += 1
                     nl = 0
