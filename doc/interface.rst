@@ -500,7 +500,7 @@ Each case below sets its error class on the frame named and counts that frame on
      - The output frame ends with the last accepted line and carries end of frame. Its unread ring lines are released. The new frame starts clean.
    * - Long start of frame before ``HEIGHT`` long lines
      - ``GEOM_L`` on the cut long frame
-     - Short lines with no long line are joined with the long exposure absent.
+     - Short lines with no long line are joined with the long exposure absent. A cut long frame that has no short partner yet is released at the cut, with ``MISSING`` as well.
    * - Start of frame in the middle of a line
      - as above
      - The line in progress ends there and is treated as a short line.
