@@ -103,6 +103,18 @@ module tb_inu_stg;
   bit ring_full_seen;
   int refused_long;
   int refused_short;
+  int hold_u;  // line hold_n of this long unit waits for the next short start of frame
+  int hold_n;
+  int hold_delay;  // and for this many cycles after it
+  longint hold_until;
+  int hold_used;  // ring slots in use at that start of frame
+  int eof_hold_u;  // end-of-frame beat of this unit held at the output
+  int eof_hold_left;  // for this many cycles
+  int reads_ahead;  // ring reads of a later unit issued while that beat is held
+  int wait_u;  // an early short frame waits until long unit wait_u has sent wait_n lines
+  int wait_n;
+  int wait_gap;  // and for this many cycles after that
+  longint wait_until;
   int errors = 0;
   longint unsigned cycle = 0;
 
@@ -135,6 +147,7 @@ module tb_inu_stg;
   int u_lines_s[MaxU];  // short lines sent
   bit u_close[MaxU];  // close event after the last long line
   bit u_drain[MaxU];  // short frame waits until the short FIFO has drained
+  bit u_early[MaxU];  // short frame without a long one, started while the long frame before runs
   int u_cut_beats_l[MaxU][MaxH];  // beats of a long line cut short, 0 for a whole line
   int u_cut_beats_s[MaxU][MaxH];  // beats of a short line ended early, 0 for a whole line
 
@@ -193,6 +206,7 @@ module tb_inu_stg;
     u_lines_s[u] = has_short ? h : 0;
     u_close[u] = 1'b1;
     u_drain[u] = 1'b0;
+    u_early[u] = 1'b0;
     for (int n = 0; n < MaxH; n++) begin
       for (int c = 0; c < MaxB; c++) begin
         l_data[u][n][c] = BeatW'($urandom);
@@ -360,6 +374,9 @@ module tb_inu_stg;
           r.data[k] = mem.exists(a * 16 + k) ? mem[a*16+k] : '0;
         end
         r.slot = slot;
+        if (eof_hold_u >= 0 && !u_out_done[eof_hold_u] && owner_u.exists(slot)) begin
+          if (owner_u[slot] > eof_hold_u) reads_ahead++;
+        end
         if (pend_reads.exists(slot)) pend_reads[slot]++;
         else pend_reads[slot] = 1;
         r.err = (rand_range(0, 999) < p_rerr);
@@ -438,6 +455,7 @@ module tb_inu_stg;
     if (lu >= n_units) return 0;
     if (!u_long[lu]) return 0;
     if (lc != 0) return 1;
+    if (lu == hold_u && ln == hold_n && (hold_until < 0 || longint'(cycle) < hold_until)) return 0;
     if (ln == 0) begin
       // the previous unit's short frame has started and its context is free
       if (lu > 0 && u_short[lu-1] && s_started[lu-1] == 0) return 0;
@@ -454,12 +472,13 @@ module tb_inu_stg;
     if (!u_short[su]) return 0;
     if (su > lu && u_long[su]) return 0;
     if (sc != 0) return 1;
+    if (u_early[su] && sn == 0 && (wait_until < 0 || longint'(cycle) < wait_until)) return 0;
     if (sn == 0) begin
       if (su >= 3 && !u_out_done[su-3]) return 0;
       if (u_drain[su] && sfifo_level > 16) return 0;
       if (!u_long[su]) begin
         // no long frame of this unit: wait until earlier long frames are done
-        if (lu < su) return 0;
+        if (lu < su && !u_early[su]) return 0;
       end
     end
     if (u_long[su] && !l_finished[su] && l_started[su] < sn + u_s[su] + 1) return 0;
@@ -598,6 +617,7 @@ module tb_inu_stg;
         lc = 0;
         ln++;
         l_done_lines[lu] = ln;
+        if (lu == wait_u && ln == wait_n) wait_until = longint'(cycle) + wait_gap;
         if (ln == u_lines_l[lu]) begin
           if (!u_short[lu]) release_pending = 1;
           else if (u_close[lu]) close_pending = 1;
@@ -621,6 +641,10 @@ module tb_inu_stg;
         // pairing as the ingress does it
         int lat;
         lat = latest_long;
+        if (hold_u >= 0 && su == hold_u + 1 && hold_until < 0) begin
+          hold_until = longint'(cycle) + hold_delay;
+          hold_used  = int'(u_dut.u_queue.used);
+        end
         if (lat >= 0 && !l_paired[lat] && u_short[lat] && l_done_lines[lat] >= u_s[su] &&
             l_done_lines[lat] <= u_s[su] + 2) begin
           l_paired[lat] = 1;
@@ -770,6 +794,11 @@ module tb_inu_stg;
           end
         end
       end
+      if (eof_hold_u >= 0 && cu == eof_hold_u && cr == s_lines[cu] - 1 && cc == u_w[cu] - 1 &&
+          s_finished[cu] && eof_hold_left > 0) begin
+        pair_ready <= 1'b0;
+        eof_hold_left--;
+      end
     end else begin
       pair_ready <= 1'b0;
     end
@@ -844,6 +873,22 @@ module tb_inu_stg;
   task automatic new_scenario();
     n_units = 0;
     clear_units();
+    hold_u = -1;
+    hold_until = -1;
+    wait_u = -1;
+    wait_until = -1;
+  endtask
+
+  task automatic wait_ring_empty(input string name);
+    int wait_cycles;
+    wait_cycles = 0;
+    while (u_dut.u_queue.used != '0 && wait_cycles < 3000) begin
+      @(posedge clk_i);
+      wait_cycles++;
+    end
+    if (u_dut.u_queue.used != '0) begin
+      fail($sformatf("%s: %0d ring slots never freed", name, u_dut.u_queue.used));
+    end
   endtask
 
   initial begin
@@ -855,6 +900,9 @@ module tb_inu_stg;
     pairs_checked = 0;
     ring_err_events = 0;
     allow_refuse = 0;
+    hold_u = -1;
+    wait_u = -1;
+    eof_hold_u = -1;
     stall_out_unit = -1;
     stall_out_extra = 0;
     stall_out_end = 0;
@@ -1041,6 +1089,162 @@ module tb_inu_stg;
           fail($sformatf("release_reuse: %0d ring slots never freed", u_dut.u_queue.used));
         end
       end
+      p_idle  = 20;
+      p_ready = 60;
+      lat_min = 20;
+      lat_max = 200;
+
+      // A cut frame whose long frame goes on. The join ends the frame after the reader has read
+      // every line written so far, and the next long line of that frame starts at every cycle
+      // from the next short start of frame to 39 cycles after it, so also in the cycle of the
+      // release of an empty range.
+      for (int delay = 0; delay < 40; delay++) begin
+        new_scenario();
+        p_idle = 0;
+        p_ready = 100;
+        p_mem_ready = 100;
+        lat_min = 20;
+        lat_max = 40;
+        add_unit(1, 1, 1, 32, 10);
+        u_lines_s[0] = 5;
+        add_unit(0, 1, 0, 32, 4);
+        u_early[1] = 1;
+        add_unit(1, 1, 1, 32, 6);
+        hold_u = 0;
+        hold_n = 6;
+        hold_delay = delay;
+        wait_u = 0;
+        wait_n = 6;
+        wait_gap = 200;
+        run_units($sformatf("release_line_start_%0d", delay));
+        if (hold_until < 0 || hold_used != 0) begin
+          fail($sformatf(
+               "release_line_start: %0d lines unread at the short start of frame", hold_used));
+        end
+        wait_ring_empty("release_line_start");
+      end
+
+      // A long frame without a partner is released around the cycle in which the join ends a
+      // cut frame and releases its unread lines, from 24 cycles before to 17 cycles after.
+      for (int gap = 20; gap < 46; gap++) begin
+        new_scenario();
+        p_idle = 0;
+        p_ready = 100;
+        p_mem_ready = 100;
+        lat_min = 20;
+        lat_max = 40;
+        add_unit(1, 1, 1, 32, 10);
+        u_lines_s[0] = 5;
+        add_unit(1, 0, 0, 32, 6);
+        add_unit(0, 1, 0, 32, 4);
+        u_early[2] = 1;
+        add_unit(1, 1, 1, 32, 6);
+        wait_u   = 1;
+        wait_n   = 2;
+        wait_gap = gap;
+        run_units($sformatf("release_with_cut_%0d", gap));
+        wait_ring_empty("release_with_cut");
+      end
+
+      // The end-of-frame beat of a cut frame is held at the output while the reader goes on
+      // into the next frame, whose lines of three bursts fill the read FIFO.
+      for (int run = 0; run < 4; run++) begin
+        new_scenario();
+        p_idle = 0;
+        p_ready = 100;
+        p_mem_ready = 100;
+        lat_min = 20;
+        lat_max = 40;
+        add_unit(1, 1, 1, 192, 6);
+        u_lines_s[0] = 4;
+        add_unit(1, 1, 0, 192, 6);
+        add_unit(1, 1, 0, 192, 6);
+        eof_hold_u = 0;
+        eof_hold_left = (run == 3) ? 3000 : 70 * run;
+        reads_ahead = 0;
+        run_units($sformatf("release_cut_held_%0d", run));
+        $display("release_cut_held_%0d: %0d reads of the next frame while the end of frame waited",
+                 run, reads_ahead);
+        if (run == 3 && reads_ahead == 0) fail("release_cut_held: reader never went on");
+        eof_hold_u = -1;
+        wait_ring_empty("release_cut_held");
+      end
+
+      // Two released frames wait behind a frame held at the output, and the second is released
+      // at a different point of the free pointer's pass over the first in each run.
+      for (int extra = 0; extra < 160; extra += 8) begin
+        new_scenario();
+        p_idle = 0;
+        p_ready = 100;
+        p_mem_ready = 100;
+        lat_min = 20;
+        lat_max = 40;
+        add_unit(1, 1, 2, 32, 12);
+        add_unit(1, 0, 50, 32, 60);
+        add_unit(1, 0, 0, 32, 8);
+        add_unit(1, 1, 2, 32, 12);
+        stall_out_unit  = 1;
+        stall_out_extra = extra;
+        stall_out_end   = 0;
+        run_units($sformatf("release_behind_release_%0d", extra));
+        stall_out_unit = -1;
+        wait_ring_empty("release_behind_release");
+      end
+
+      // Reset while 70 slots are in use with two releases marked behind a held frame, then
+      // frames that go round the ring with the output held.
+      new_scenario();
+      allow_refuse = 1;
+      add_unit(1, 1, 2, 32, 12);
+      add_unit(1, 0, 60, 32, 80);
+      add_unit(1, 0, 0, 32, 8);
+      stall_out_unit  = 5;
+      stall_out_extra = 0;
+      stall_out_end   = 0;
+      fork
+        run_units("release_before_reset");
+        begin
+          repeat (3000) @(posedge clk_i);
+        end
+      join_any
+      disable fork;
+      if (u_dut.u_queue.used < 8'd64)
+        fail("release_before_reset: ring not filled before the reset");
+      do_reset(4);
+      stall_out_unit = -1;
+      allow_refuse   = 0;
+      new_scenario();
+      add_unit(1, 1, 0, 32, 40);
+      add_unit(1, 1, 8, 32, 44);
+      add_unit(1, 1, 20, 32, 60);
+      add_unit(1, 1, 2, 32, 30);
+      stall_out_unit  = 1;
+      stall_out_extra = 300;
+      stall_out_end   = 0;
+      run_units("release_after_reset");
+      stall_out_unit = -1;
+      wait_ring_empty("release_after_reset");
+
+      // write errors on lines of released and cut frames
+      new_scenario();
+      p_idle = 10;
+      p_ready = 70;
+      p_mem_ready = 90;
+      p_werr = 150;
+      lat_min = 20;
+      lat_max = 200;
+      add_unit(1, 1, 2, 32, 12);
+      u_lines_s[0] = 6;
+      add_unit(1, 0, 3, 64, 10);
+      add_unit(1, 1, 1, 96, 10);
+      add_unit(1, 0, 0, 32, 10);
+      add_unit(1, 1, 0, 32, 12);
+      u_lines_s[4] = 9;
+      add_unit(1, 1, 4, 64, 12);
+      run_units("release_werr");
+      if (werr_seen == 0) fail("release_werr without failed writes");
+      p_werr = 0;
+      wait_ring_empty("release_werr");
       p_idle  = 20;
       p_ready = 60;
       lat_min = 20;
