@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through the plan. A second review of the plan added five cases. Every fault below is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
+The plan was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through the plan. A second review of the plan added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the plan alone, and found one gap in the notes and no fault in the design. Every fault below is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
 
 First review
 ------------
@@ -82,3 +82,61 @@ Second review
      - high
      - A released long frame frees its context at once. An unpaired short frame takes a new context from the committed set.
      - ``lost_short_many`` (four lost short frames, then exact frames), and ``release_reuse`` in the ``inu_stg`` unit testbench (a context released again while the slots of its first release are still in the ring)
+
+Review of the ring release marks
+--------------------------------
+
+The ring queue now frees a released range by marking its first slot, and the free pointer passes a marked slot and every slot after it up to the next first line of a frame. We worked the cases below through the architecture note (Stagger ring) and the interface note (Errors, Requests that meet), and ran each in simulation unless the last column says otherwise. In none of them did the RTL lose a slot, free one twice, free one before its read or read one after its free. The last case shows a rule that the notes lack. The unit cases are in the ``inu_stg`` unit testbench, compare every joined beat, and end with every ring slot free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1. The join ends a cut frame whose long frame goes on, after the reader has read every line written, so the release marks nothing. The frame's next long line starts in the cycle of the release. The plan says a released frame takes no further line but not which wins in that cycle.
+     - none
+     - No fault. No slot is lost in any of the cycles tried.
+     - ``release_line_start`` (the line starts at each of the 40 cycles from the next short start of frame on, and no line is unread at that start of frame)
+   * - T2. An unpaired long frame is released in or near the cycle in which the join releases the unread lines of a cut frame, so two ranges are marked together.
+     - none
+     - No fault.
+     - ``release_with_cut`` (26 runs, the unpaired frame released from 15 cycles before the cut frame's end-of-frame beat to 31 cycles after it)
+   * - T3. A range is marked while the free pointer passes the previous released range, or in the cycle the pointer reaches the marked slot. The pointer stops at the next first line, and a mark is set only on an unread slot, which the pointer cannot have passed.
+     - none
+     - No fault.
+     - ``release_behind_release`` (20 runs, the held frame let go 8 cycles later in each)
+   * - T4. The 128 slots are full, with two unpaired frames released behind a read that the memory holds. The pointer passes one slot a cycle, so a range of 128 slots takes 128 cycles, and the first slot is free one cycle after the pointer reaches the mark.
+     - none
+     - No fault. A line that finds the ring full is dropped as overflow, as specified.
+     - ``cut_half_read``
+   * - T5. A released frame whose lines wrap from slot 127 to slot 0. The range ends at a first-line flag, not after a count of lines.
+     - none
+     - No fault.
+     - ``release_behind_release`` and ``release_line_start``, which go round the ring about 16 times between them
+   * - T6. A write error on a line inside a released range, and a write error that returns after the free pointer has passed its slot. A slot is taken again only after every write of its last line is answered, so a late error cannot mark the next line.
+     - none
+     - No fault.
+     - ``release_werr`` (15% of ring writes fail, released and cut frames, exact compare), ``errors``
+   * - T7. A cut frame whose end-of-frame beat is held at the output for 3,000 cycles while the reader reads 8 bursts of the next frame. The release covers only the cut frame's unread lines.
+     - none
+     - No fault.
+     - ``release_cut_held``, ``cut``, ``cut_half_read``, ``cut_frame``, ``cut_3840``
+   * - T8. Reset while at least 64 slots are in use and two ranges are marked behind a frame held at the output.
+     - none
+     - No fault. Frames after the reset go round the ring with the output held and match.
+     - ``release_before_reset`` and ``release_after_reset``, ``reset_mid_frame``
+   * - T9. WIDTH and STAGGER change between frames. The slot pitch is fixed by ``MAX_WIDTH`` and ``IN_BITS`` and a range ends at a first-line flag, so neither changes which slots a release covers. STAGGER only moves the line at which an unpaired frame is released.
+     - none
+     - No fault.
+     - ``width_change_ring``, ``release_werr`` (64 to 192 pixels, staggers 0 to 4), ``release_behind_release`` (stagger 50, then 0)
+   * - T10. ``ENABLE`` is cleared after a frame. A short frame still open at the join ends at the next short start of frame after ``ENABLE`` is set again, and its unread lines are released then. Its slots and context stay held while the block is disabled.
+     - none
+     - No fault in the ring. A long frame in progress at that moment is case T11.
+     - ``enable_between`` (disabled before a long start of frame). ``ENABLE`` cleared in the middle of a frame was not run, because the stimulus generator clears it only before a long start of frame.
+   * - T11. A long frame is closed with fewer than S + 3 lines and no short partner, and the next short frame pairs with a newer long frame (a long frame cut after one line with its short frame missing, or the one in progress when ``ENABLE`` is cleared). The notes release an unpaired frame only at S + 3 lines or at a short start of frame without a partner. Built from them, its slots are never passed, the ring fills 127 lines later, and every later long line overflows until reset.
+     - medium
+     - The RTL releases the frame and its slot is freed, so only the notes lack the rule. It is to be added to the architecture note (Ingress and pairing) and the interface note (Errors).
+     - ``release_unpaired_cut`` (one long line and no short frame, then four 64x40 frames, 160 lines through the ring, compared exactly)

@@ -58,6 +58,9 @@ Features and cases
    * - Ring slots of released long frames freed while their contexts are taken again at once
      - ``release_reuse`` in the ``inu_stg`` unit testbench
      -
+   * - Ring releases against a line start, another release, a held cut frame, a reset and write errors
+     - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench, ``release_unpaired_cut``
+     -
    * - Overflow of the short FIFO and recovery
      - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``
      - ``overflow_recovered``

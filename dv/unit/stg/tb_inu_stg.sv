@@ -1208,8 +1208,13 @@ module tb_inu_stg;
         end
       join_any
       disable fork;
-      if (u_dut.u_queue.used < 8'd64)
-        fail("release_before_reset: ring not filled before the reset");
+      if (u_dut.u_queue.used < 8'd64 || lu != 3 || release_pending) begin
+        fail($sformatf(
+             "release_before_reset: %0d slots in use, long unit %0d at the reset",
+             u_dut.u_queue.used,
+             lu
+             ));
+      end
       do_reset(4);
       stall_out_unit = -1;
       allow_refuse   = 0;
