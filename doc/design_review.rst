@@ -136,7 +136,7 @@ The ring queue now frees a released range by marking its first slot, and the fre
      - none
      - No fault in the ring. A long frame in progress at that moment is case T11.
      - ``enable_between`` (disabled before a long start of frame). ``ENABLE`` cleared in the middle of a frame was not run, because the stimulus generator clears it only before a long start of frame.
-   * - T11. A long frame is closed with fewer than S + 3 lines and no short partner, and the next short frame pairs with a newer long frame (a long frame cut after one line with its short frame missing, or the one in progress when ``ENABLE`` is cleared). The notes release an unpaired frame only at S + 3 lines or at a short start of frame without a partner. Built from them, its slots are never passed, the ring fills 127 lines later, and every later long line overflows until reset.
+   * - T11. A long frame is cut by the next long start of frame with fewer than S + 3 lines, no short start of frame having met it, and the next short frame pairs with the newer long frame (its own short frame is missing). The notes release an unpaired long frame at S + 3 lines, and one kept at a short start of frame without a partner also when the next long start of frame cuts it, but give no rule for this one. Built from them, its slots are never passed, the ring fills 127 lines later, and every later long line overflows until reset.
      - medium
-     - The RTL releases the frame and its slot is freed, so only the notes lack the rule. It is to be added to the architecture note (Ingress and pairing) and the interface note (Errors).
-     - ``release_unpaired_cut`` (one long line and no short frame, then four 64x40 frames, 160 lines through the ring, compared exactly)
+     - The RTL releases the frame and its slots are freed, so only the notes lack the rule. It is to be added to the architecture note (Ingress and pairing) and the interface note (Errors).
+     - ``unpaired_cut_long`` (four such frames cut after 1 to 4 lines, then a 144-line frame through the ring, compared exactly)

@@ -59,7 +59,7 @@ Features and cases
      - ``release_reuse`` in the ``inu_stg`` unit testbench
      -
    * - Ring releases against a line start, another release, a held cut frame, a reset and write errors
-     - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench, ``release_unpaired_cut``
+     - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
    * - Overflow of the short FIFO and recovery
      - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``
