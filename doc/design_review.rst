@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through the plan. A second review of the plan added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the plan alone, and found one gap in the notes and no fault in the design. Every fault below is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
+The plan was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through the plan. A second review of the plan added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the plan alone, and found one gap in the notes, now closed, and no fault in the design. Every fault below is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
 
 First review
 ------------
@@ -138,5 +138,5 @@ The ring queue now frees a released range by marking its first slot, and the fre
      - ``enable_between`` (disabled before a long start of frame). ``ENABLE`` cleared in the middle of a frame was not run, because the stimulus generator clears it only before a long start of frame.
    * - T11. A long frame is cut by the next long start of frame with fewer than S + 3 lines, no short start of frame having met it, and the next short frame pairs with the newer long frame (its own short frame is missing). The notes release an unpaired long frame at S + 3 lines, and one kept at a short start of frame without a partner also when the next long start of frame cuts it, but give no rule for this one. Built from them, its slots are never passed, the ring fills 127 lines later, and every later long line overflows until reset.
      - medium
-     - The RTL releases the frame and its slots are freed, so only the notes lack the rule. It is to be added to the architecture note (Ingress and pairing) and the interface note (Errors).
+     - The RTL already releases such a frame at the cut. The interface note (Errors) and the architecture note (Ingress and pairing) now state it.
      - ``unpaired_cut_long`` (four such frames cut after 1 to 4 lines, then a 144-line frame through the ring, compared exactly)
