@@ -105,6 +105,7 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 | --- | --- | --- |
 | inu_mem | 1 (earlier RTL) | routed, 0 DRC violations, setup +7.1 ps at WC, hold -2.3 ps at BC (missed) |
 | inu_mem | 2 | stopped in clock-tree synthesis, hold repair at the buffer limit with -13.8 ps (missed) |
+| inu_mem | 3 (hold buffers up to 60% of the cells) | routed, 4,546 cells, 63% utilization, 0 DRC violations, setup +76.4 ps at WC and +249.4 ps at BC, hold +46.9 ps at WC and +9.2 ps at BC (met) |
 | inu_snr | 1 | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
 | inu_stat | 1 | stopped at pin placement, about 6,000 pins on the die's perimeter (pins now one track apart) |
 | inu_stat | 2 | stopped in clock-tree synthesis, hold repair at the buffer limit with -27.7 ps at the register-file macros (missed) |
