@@ -119,7 +119,7 @@ Function
      - met
    * - Where requests meet on one address or resource, the interface states the outcome or that the order is free.
      - Interface: Requests that meet
-     - ``unit/csr`` (a pending write and a rewrite of ``APPLY`` in a commit cycle, a counter write at an increment, a set and a clear of one interrupt bit, an allocation with no free context). ``unit/stat`` (hits on one bin in consecutive cycles, a read in the publish cycle). ``make formal`` (``inu_csr_ctx``, error events in the allocation cycle). The ring and reference rows through the memory model, ``unit/stg`` (``cut_half_read``, ``ring_full_start``) and ``make model``.
+     - ``unit/csr`` (a pending write and a rewrite of ``APPLY`` in a commit cycle, a counter write at an increment, a set and a clear of one interrupt bit, an allocation with no free context). ``unit/stat`` (hits on one bin in consecutive cycles, a read in the publish cycle). ``make formal`` (``inu_csr_ctx``, error events in the allocation cycle). The ring and reference rows through the memory model, ``unit/stg`` (``cut_half_read``, ``ring_full_start``, and the release cases ``release_reuse``, ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset``, ``release_werr``) and ``make model``.
      -
      - met, except a write of ``SFIFO_PEAK`` in the cycle of a new peak, which no test places on that cycle
    * - One 450 MHz clock for pixels, AXI and APB.
@@ -316,7 +316,7 @@ Sign-off
      - met
    * - A release has every feature and no known data corruption or hang.
      - Known issues
-     - ``release_reuse`` in ``unit/stg`` and the ring reader model of ``make model`` for the release of slots, which was the last known hang.
+     - ``release_reuse`` and the other release cases of ``unit/stg``, the ``release_unpaired_*`` top-level cases and the ring reader model of ``make model`` for the release of slots, which was the last known hang.
      -
      - met for data and hangs, no known issue names a corruption or a hang
 
