@@ -109,6 +109,36 @@ Code coverage
 
 ``make test`` builds every testbench with Verilator line and user coverage and with assertions on, so one run gives both the verdicts and the coverage. ``make coverage`` merges the data of all runs and reports line and branch coverage of ``rtl/`` per unit and in total, read from the merged coverage file. It takes the verdicts and data of the last full ``make test`` when that run was made on the same sources, testbenches, cases and scripts (``build/tb/results.json`` holds a hash of them), and otherwise runs the tests itself first. The target is 90% of lines and of branches. A point can be excluded only by a line in ``dv/coverage_waivers.txt`` (file, line range, reason), and the report lists every waiver and any waiver that no longer matches a point.
 
+Assertions
+----------
+
+The testbenches of ``make test`` are built with the concurrent assertions of the RTL on. The invariant that shadowed registers change only at start of frame is stated in ``inu_csr`` on the sets that the units see. A start of frame is a granted context allocation (``ctx_alloc_i`` and ``ctx_alloc_ok_o``), and a frame holds its context from the grant until both holds are released or the context is dropped. The holds are tracked from the ports by a register of their own, so an allocator that frees a context too early still fails the check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Module
+     - States
+   * - ``committed_only_at_commit``
+     - ``inu_csr_cfg``
+     - The committed set holds in every cycle without a commit.
+   * - ``commit_takes_pending``
+     - ``inu_csr_cfg``
+     - A commit copies the pending set as it was before a write of the same cycle.
+   * - ``commit_at_start_of_frame``
+     - ``inu_csr``
+     - A commit happens only at a start of frame.
+   * - ``apply_taken_at_start_of_frame``
+     - ``inu_csr``
+     - A start of frame with ``APPLY`` pending commits.
+   * - ``ctx_only_at_grant``
+     - ``inu_csr``, per context
+     - A context holds in every cycle in which it is not granted.
+   * - ``ctx_stable_while_held``
+     - ``inu_csr``, per context
+     - A context holds while its frame holds it.
+
 Reset
 -----
 

@@ -228,9 +228,9 @@ Verification
      - met, proofs bounded
    * - Shadowed registers change only at start of frame.
      - Interface: Configuration and shadowing
-     - ``unit/csr`` (the committed set and the contexts change only at an allocation), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact).
+     - ``unit/csr`` (the committed set and the contexts change only at an allocation), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact). Assertions ``committed_only_at_commit`` and ``commit_takes_pending`` of ``inu_csr_cfg``, ``commit_at_start_of_frame``, ``apply_taken_at_start_of_frame``, ``ctx_only_at_grant`` and ``ctx_stable_while_held`` of ``inu_csr``, on in every case.
      -
-     - met, but no concurrent assertion in the RTL states it
+     - met
    * - Corner cases: stagger 0 and 64.
      - Interface: Input stream
      - ``stagger_0``, ``stagger_64``, ``cut_3840``, ``max_stagger8_dense``, cover points ``stagger_0`` and ``stagger_max``.
@@ -366,7 +366,6 @@ Each fault of the design review names the run that must cover it.
 Gaps
 ----
 
-- The invariant that shadowed registers change only at start of frame has no concurrent assertion in the RTL.
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - The bandwidth runs are two frames of 24 lines each, and the reference read stream runs only in the second frame.
 - Build parameters are tested at the ends of their ranges and at the default, not in between.

@@ -302,4 +302,43 @@ module inu_csr
   `INU_ASSERT(pready_pulse, pready_o |=> !pready_o)
   `INU_COVER(cover_late_start, begin_xfer && penable_i)
 
+  // SHADOWING
+  // Holds are tracked here from the ports alone, so a context that the allocator frees too
+  // early is still seen as held by its frame.
+`ifndef SYNTHESIS
+  logic sof_grant;
+  logic [CtxN-1:0][HoldN-1:0] frame_hold_q;
+
+  assign sof_grant = ctx_alloc_i && ctx_alloc_ok_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_hold_q <= '0;
+    end else begin
+      for (int c = 0; c < CtxN; c++) begin
+        for (int h = 0; h < HoldN; h++) begin
+          if (hold_rel_i[h] && (hold_rel_ctx_i[h] == CtxW'(c))) begin
+            frame_hold_q[c][h] <= 1'b0;
+          end
+        end
+        if (ctx_drop_i && (ctx_drop_idx_i == CtxW'(c))) begin
+          frame_hold_q[c] <= '0;
+        end
+        if (sof_grant && (ctx_alloc_idx_o == CtxW'(c))) begin
+          frame_hold_q[c] <= '1;
+        end
+      end
+    end
+  end
+
+  `INU_ASSERT(commit_at_start_of_frame, commit |-> sof_grant)
+  `INU_ASSERT(apply_taken_at_start_of_frame, (sof_grant && apply) |-> commit)
+
+  for (genvar c = 0; c < CtxN; c++) begin : g_shadow
+    `INU_ASSERT(ctx_only_at_grant,
+                !(sof_grant && (ctx_alloc_idx_o == CtxW'(c))) |=> $stable(ctx_cfg_o[c]))
+    `INU_ASSERT(ctx_stable_while_held, (frame_hold_q[c] != '0) |=> $stable(ctx_cfg_o[c]))
+  end
+`endif
+
 endmodule

@@ -290,5 +290,7 @@ module inu_csr_cfg
 
   `INU_ASSERT(commit_needs_apply, commit_i |-> apply_i)
   `INU_ASSERT(write_only_mapped, we_i |-> hit_o)
+  `INU_ASSERT(committed_only_at_commit, !commit_i |=> $stable(committed_q))
+  `INU_ASSERT(commit_takes_pending, commit_i |=> (committed_q == $past(pending_q)))
 
 endmodule
