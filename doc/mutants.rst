@@ -1,7 +1,7 @@
 Mutants
 =======
 
-We check the unit testbenches with 30 deliberate one-line faults in the RTL. Each fault is applied to a copy of the tree, and the one test named in its row is built and run on that copy. A mutant is killed when the testbench fails, including by its own cycle watchdog. A build error, a wall-clock time-out or a missing result is no kill. The faults exist only in the copies under ``build/mutants/``, never as switches in the design.
+We check the unit testbenches with 30 deliberate one-line faults in the RTL. Each fault is applied to a copy of the tree, and the one test named in its row is built and run on that copy. A mutant is killed when the testbench fails, including by its own cycle watchdog. A build error, a failed preparation step of a testbench (such as the register include of the ``inu_csr`` testbench, made from the C header), a wall-clock time-out or a missing result is no kill. The faults exist only in the copies under ``build/mutants/``, never as switches in the design.
 
 ``make mutants`` runs ``scripts/mutants.py run``, which prints one line per row and ends with ``N passed, N failed``. It runs as many rows at a time as there are cores. A row passes when its mutant is killed, or when it survives and ``dv/mutants/verdicts.tsv`` explains it, either by an eqy proof that the script runs again on the copy or by a waiver with its reason. Any other row fails the target. At most two rows may be waived. ``--units`` picks units and ``--jobs`` sets how many rows run at once.
 
@@ -155,7 +155,7 @@ Verdicts
      - csr
      - data
      - reset value of ``zone_q`` to 1
-     - killed
+     - equivalent, eqy
    * - 27
      - tnr
      - control
@@ -195,6 +195,7 @@ Every proof is an eqy file in ``dv/mutants/eqy/``, named after its row. It reads
 - Row 2 (inu_rx_exposure). ``past_eol_q`` is read only together with ``in_line_q``, and every cycle that sets ``in_line_q`` also writes ``past_eol_q``, so its reset value never reaches an output. Because the equivalence rests on that invariant, ``past_eol_q``, ``in_line_q`` and their next-state nets are left out of the matching. One partition then holds both registers of both designs. The sat strategy (induction at depth 5) proves it and every other partition. An sby strategy with ``abc pdr`` follows as a fallback for a partition that induction cannot close, and was the only strategy of this file before. It proves every partition as well, in about half again the time.
 - Row 8 (inu_stg_queue). ``read_once_q`` exists only to feed the ``line_read_once`` assertion. The RTL is read without ``SYNTHESIS``, so the mutated register is elaborated. Yosys drops concurrent assertions on reading, the register then drives nothing, and the sat strategy finds both designs equal.
 - Row 18 (inu_snr). At ``t - y + 4`` equal to 4 both branches of the clamp give 4. The submodules of inu_snr are the same text in both designs and are black boxes, which keeps the proof to the top module. The sat strategy proves it in well under a minute.
+- Row 26 (inu_csr). ``zone_q`` is read only in the ``ST_STAT`` state of the APB sequencer, and every step into ``ST_STAT`` loads it, so its reset value never reaches an output. As for row 2, ``zone_q``, ``state_q`` and their next-state nets leave the matching, so that one partition holds both registers of both designs, and the submodules are black boxes. The sat strategy proves every partition in 19 s. Run on a copy that also loads ``zone_q`` from the histogram decode instead of the zone decode, the file reports ``div_start``, ``prdata_d`` and ``pready_d`` as not equivalent.
 - Row 27 (inu_tnr). ``rd_take`` feeds only the ``reads_inside_read_buffer`` assertion. As for row 8, the assertion is dropped on reading and the sat strategy proves equality, with the submodules as black boxes.
 
 We checked that the setups can fail. The row 18 file run on the mutant of row 17 (``step_flush``, same module) reports the ``step_flush`` partition as not equivalent. The row 2 file run on a copy where the reset value of ``in_line_q`` is 1 instead fails on ``cnt_next`` and ``abort_d``.
@@ -208,3 +209,5 @@ Run
 ---
 
 ``make mutants`` ran all 30 rows in 587 s on two cores (the whole of ``.ci/run`` under ``taskset -c 0,1``, on a machine whose other cores were busy) and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. The four eqy proofs took 37 s (row 18), 57 s (row 8), 105 s (row 2) and 153 s (row 27) and are part of that time. Most of the rest is the builds of the copies, 45 to 60 s for each inu_rx row and 20 to 40 s for each inu_stg row.
+
+In that run the four inu_csr rows were counted as kills without being tested. Their copies lacked ``sw/``, so the testbench's preparation step could not make its register include and failed before the build. The script now copies ``sw/`` and counts a failed preparation step as no kill. Run again with ``--units csr``, rows 23 to 25 are killed by ``unit/csr`` and row 26 survives and is proved equivalent, which leaves the table at 24 killed, five proved equivalent and one waived. The other units' rows have not been run again.

@@ -215,7 +215,8 @@ def run_one(row):
     out = os.path.join(WORK, f"m{int(row['id']):02d}")
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
-    for part in ("rtl", "dv", "scripts", "lint"):
+    # The csr testbench builds its register include from the C header in sw/.
+    for part in ("rtl", "dv", "scripts", "lint", "sw"):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(out, part),
                         ignore=shutil.ignore_patterns("__pycache__"))
     path = os.path.join(out, row["file"])
@@ -247,7 +248,7 @@ def run_one(row):
         return row, "no result (not a kill)"
     if int(m.group(2)) == 0:
         return row, "survived"
-    if re.search(r"FAIL\s+\S+.*build (error|timed out)", text):
+    if re.search(r"FAIL\s+\S+.*(build (error|timed out)|pre\.py )", text):
         return row, "build error (not a kill)"
     if re.search(r"FAIL\s+\S+.*simulation timed out", text):
         return row, "timeout (not a kill)"
