@@ -1,7 +1,7 @@
 Mutants
 =======
 
-We check the unit testbenches with 30 deliberate one-line faults in the RTL. Each fault is applied to a copy of the tree, and the one test named in its row is built and run on that copy. A mutant is killed when the testbench fails, including by its own cycle watchdog. A build error, a failed preparation step of a testbench (such as the register include of the ``inu_csr`` testbench, made from the C header), a wall-clock time-out or a missing result is no kill. The faults exist only in the copies under ``build/mutants/``, never as switches in the design.
+We check the unit testbenches with 30 deliberate one-line faults in the RTL. Each fault is applied to a copy of the tree, and the one test named in its row is built and run on that copy. A mutant is killed when the testbench fails, including by its own cycle watchdog. A build error, a failed preparation step of a testbench (such as the register include of the ``inu_csr`` testbench, made from the C header), a failed case generation, a missing testbench or model file, a wall-clock time-out or a missing result is no kill. The faults exist only in the copies under ``build/mutants/``, never as switches in the design.
 
 ``make mutants`` runs ``scripts/mutants.py run``, which prints one line per row and ends with ``N passed, N failed``. It runs as many rows at a time as there are cores. A row passes when its mutant is killed, or when it survives and ``dv/mutants/verdicts.tsv`` explains it, either by an eqy proof that the script runs again on the copy or by a waiver with its reason. Any other row fails the target. At most two rows may be waived. ``--units`` picks units and ``--jobs`` sets how many rows run at once.
 

@@ -248,7 +248,7 @@ def run_one(row):
         return row, "no result (not a kill)"
     if int(m.group(2)) == 0:
         return row, "survived"
-    if re.search(r"FAIL\s+\S+.*(build (error|timed out)|pre\.py )", text):
+    if re.search(r"FAIL\s+\S+.*(build (error|timed out)|pre\.py |gen_case |missing dv/)", text):
         return row, "build error (not a kill)"
     if re.search(r"FAIL\s+\S+.*simulation timed out", text):
         return row, "timeout (not a kill)"

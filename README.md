@@ -78,7 +78,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Reset from unknown state on the netlist | every control output known | all 14 known in every cycle after reset | `make gls` |
 | Gate-level smoke case on the netlist | passes | not run, see known issues | |
 | Line and branch coverage of the RTL | 90% | 98.5% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
-| Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
+| Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
 
 The coverage figures are from one run of the whole suite with random initial state.
 
