@@ -22,6 +22,9 @@ Features and cases
    * - DRAM layout: ring and reference addresses, packing, strobes and zero fill
      - every case through the DRAM layout checker, contents compared wherever the model follows every line
      -
+   * - Every unit in one short case, also run on the netlist by ``make gls``
+     - ``gls_smoke``
+     - ``ghost_weight_max``, ``tnr_bypass_first``
    * - Stagger from 0 to ``MAX_STAGGER``
      - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``max_stagger8_dense``
      - ``stagger_0``, ``stagger_max``

@@ -542,7 +542,7 @@ def expand_checks(cmds, snaps, case):
             for z in zones:
                 out.append(("R", regs.ZONE_AVG_ADDR + 4 * z, int(bank["zone_avg"][z]), 0xFFFFF))
         if what == "final":
-            out.append(("I", 2000))
+            out.append(("I", int(action.get("settle", 2000))))
             for k in range(7):
                 name = regs.ERR_NAMES[k] if k < 6 else "STAT_OVERRUN"
                 if name in uncertain:
