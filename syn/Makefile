@@ -44,6 +44,7 @@ pnr-%: check-flow
 	$(call ORFS,$*) NUM_CORES=$(NUM_CORES) finish
 	$(call ORFS,$*) RUN_SCRIPT=$(ROOT)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=6_sta run
 
-# Gate-level check of the netlist that make synth wrote: reset from unknown state in Icarus
+# Gate-level check of the netlist that make synth wrote, in Icarus: reset from unknown state,
+# then the smoke case against the reference model
 gls:
 	bash $(ROOT)/syn/sim/gls.sh $(GLS_NETLIST) $(CELL_MODELS) $(ROOT)/build/gls
