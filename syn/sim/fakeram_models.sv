@@ -4,9 +4,12 @@
 // leaves the output unknown, so nothing may rely on it. Register file: the write lands at the
 // clock edge under its bit mask, and a read of the address written in the same cycle returns
 // the old word. The read output is unknown after a cycle without a read. Verilator has no X,
-// so there the unknown output is random data.
+// so there the unknown output is random data. INU_SIM_RANDOM gives random data in place of X
+// in any simulator, and fills every word with random data at time zero.
 
 `ifdef VERILATOR
+`define INU_SIM_UNKNOWN(bits) {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()}
+`elsif INU_SIM_RANDOM
 `define INU_SIM_UNKNOWN(bits) {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()}
 `else
 `define INU_SIM_UNKNOWN(bits) {bits{1'bx}}
@@ -24,6 +27,13 @@ module inu_sim_fakeram #(
     output reg [BITS-1:0]           rd_out
 );
   reg [BITS-1:0] mem[0:WORDS-1];
+
+`ifdef INU_SIM_RANDOM
+  initial begin
+    for (int i = 0; i < WORDS; i++) mem[i] = BITS'(`INU_SIM_UNKNOWN(BITS));
+    rd_out = BITS'(`INU_SIM_UNKNOWN(BITS));
+  end
+`endif
 
   always @(posedge clk) begin
     if (ce_in === 1'b1 && we_in === 1'b1) begin
@@ -52,6 +62,13 @@ module inu_sim_fakeregfile #(
     input      [BITS-1:0]           wmask_in
 );
   reg [BITS-1:0] mem[0:WORDS-1];
+
+`ifdef INU_SIM_RANDOM
+  initial begin
+    for (int i = 0; i < WORDS; i++) mem[i] = BITS'(`INU_SIM_UNKNOWN(BITS));
+    rdata_out = BITS'(`INU_SIM_UNKNOWN(BITS));
+  end
+`endif
 
   always @(posedge wclk) begin
     if (wen_in === 1'b1) begin

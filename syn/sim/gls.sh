@@ -57,15 +57,16 @@ fi
 mkdir -p "$work"
 echo "netlist $netlist, $(grep -c '_ASAP7_75t_R\|fakeram\|fakeregfile' "$netlist") cell and macro instances"
 
-# Compiles one testbench top with the netlist and the models in Icarus. The cell models are
-# read as they come. Icarus ignores their specify blocks (zero delay) and says so once per cell.
+# Compiles one testbench top with the netlist and the models in Icarus, with the cell models
+# of sim_cells and the defines of sim_defs. Icarus ignores the specify blocks of the cell
+# models (zero delay) and says so once per cell.
 compile_s=0
 compile() {
   local top=$1 dir=$2 code start
   mkdir -p "$dir"
   start=$SECONDS
-  timeout "$timeout_s" iverilog -g2012 -o "$dir/tb.vvp" -s "$top" "$root/syn/sim/$top.sv" \
-    "$netlist" "$macros" "${cell_files[@]}" >"$dir/compile.log" 2>&1
+  timeout "$timeout_s" iverilog -g2012 "${sim_defs[@]}" -o "$dir/tb.vvp" -s "$top" \
+    "$root/syn/sim/$top.sv" "$netlist" "$macros" "${sim_cells[@]}" >"$dir/compile.log" 2>&1
   code=$?
   compile_s=$((SECONDS - start))
   if [ $code -eq 124 ]; then
@@ -77,7 +78,10 @@ compile() {
 }
 
 # RESET FROM UNKNOWN STATE
+# The cell models are read as they come, so every flip-flop and macro word starts unknown.
 xdir=$work/xreset
+sim_cells=("${cell_files[@]}")
+sim_defs=()
 if ! compile tb_gls_xreset "$xdir"; then
   verdict x-reset FAIL "$compile_error (log $xdir/compile.log)"
 else
@@ -99,13 +103,27 @@ else
 fi
 
 # SMOKE CASE
-# The reference model writes the stimulus and the expected output. The netlist's flops and
-# macro words start unknown and the case starts with a reset.
+# The reference model writes the stimulus and the expected output. Every flip-flop starts at
+# zero and every macro word and idle macro output holds random data, as state does in
+# silicon and in the RTL runs. An unknown start would leak through the synthesized gates
+# where the RTL selects a register or a macro output away with a multiplexer. The flip-flops
+# get their start value from a copy of the cell models with an initial statement in each
+# sequential primitive, made in the build folder.
 sdir=$work/smoke
-rm -f "$sdir"/stim.txt "$sdir"/expect.txt "$sdir"/out.txt "$sdir"/sim.log
-mkdir -p "$sdir"
+rm -rf "$sdir"/stim.txt "$sdir"/expect.txt "$sdir"/out.txt "$sdir"/sim.log "$sdir"/cells
+mkdir -p "$sdir/cells"
+sim_cells=()
+for f in "${cell_files[@]}"; do
+  sed 's/^\(\s*\)table$/\1initial q = 1'"'"'b0;\n\1table/' "$f" >"$sdir/cells/$(basename "$f")"
+  sim_cells+=("$sdir/cells/$(basename "$f")")
+done
+sim_defs=(-DINU_SIM_RANDOM)
+primitives=$(cat "${cell_files[@]}" | grep -c '^\s*table$')
+started=$(cat "${sim_cells[@]}" | grep -c "^\s*initial q = 1'b0;$")
 name=$(basename "$smoke_case" .json)
-if ! python3 "$root/dv/model/gen_case.py" "$smoke_case" "$sdir" >"$sdir/gen.log" 2>&1; then
+if [ "$primitives" -eq 0 ] || [ "$started" -ne "$primitives" ]; then
+  verdict smoke FAIL "$name: start values set in $started of $primitives sequential primitives of the cell models"
+elif ! python3 "$root/dv/model/gen_case.py" "$smoke_case" "$sdir" >"$sdir/gen.log" 2>&1; then
   verdict smoke FAIL "$name: case generation failed (log $sdir/gen.log)"
 elif [ "$(python3 -c 'import json, sys; b = json.load(open(sys.argv[1]))["build"]; print(b["MAX_WIDTH"], b["IN_BITS"], b["MAX_STAGGER"])' "$sdir/case.json")" != "3840 12 64" ]; then
   verdict smoke FAIL "$name: not a case of the default build, which is the only one synthesized"
