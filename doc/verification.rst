@@ -57,6 +57,8 @@ A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the s
 
 A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
+The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
+
 DRAM layout file
 ----------------
 
@@ -113,3 +115,17 @@ A test that fails and stays in the suite is listed in ``dv/tests/known_issues.tx
 - A listed test that fails for another reason is reported as ``FAIL``, together with the text that was expected, so a second fault in the same case is not hidden.
 - A listed test that passes is noted, so that its line can be removed.
 - A line without the three fields, or one that names no test of a full run, fails the run.
+
+Gate-level check
+----------------
+
+``make gls`` simulates the netlist that ``make synth`` wrote to ``build/syn`` of the same work tree, in Icarus Verilog and outside CI. It reads the PDK's RVT cell models and ``empty.v`` and takes the macros from ``syn/sim/fakeram_models.sv``. Icarus ignores the specify blocks of the cell models, so both runs have zero delay and say nothing about timing. A missing netlist, model, case or tool, a failed case generation or compile, and a time-out fail the check (``GLS_TIMEOUT``, one hour for each compile and for the reset run, ``GLS_SMOKE_TIMEOUT``, three hours for the smoke run).
+
+- Reset from unknown state: ``syn/sim/tb_gls_xreset.sv`` reads the cell models as they come, so every flip-flop and macro word starts unknown, and the reset starts unknown too. The reset is held for 16 cycles and released, an APB read of ``ID`` starts in the first cycle after it, and the inputs stay idle for 400 more cycles. A quarter period before every rising edge from the third cycle of reset on, no control output may be unknown (``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``, ``pready_o``, ``pslverr_o``, ``irq_o``). During reset every valid and ready must be low, and the ``ID`` read must return its constant without ``PSLVERR``.
+- Smoke case: ``syn/sim/tb_gls_smoke.sv`` runs the ``gls_smoke`` case. The reference model writes its ``stim.txt`` and ``expect.txt`` as for ``make test``, and the testbench replays the stimulus, checks every APB read and poll, and compares every output beat in order with the expectation. The run fails at the first error, at an unknown bit in an output beat or valid, and when a beat is missing or extra (1,000 quiet cycles after the last one).
+
+The case has two 64 x 8 frames at stagger 2 with the temporal and spatial filters on and ghost detection set, on a log gradient with a moving rectangle. The first frame bypasses the temporal filter and writes the reference, the second reads it back, so every unit and all four memory streams are in the path. The statistics of the second frame are read back and compared. The memory answers in 100 cycles, and the final counter check waits 400 cycles instead of 2,000, so the case takes about 4,700 cycles. ``make test`` runs the same case on the RTL in the top-level testbench.
+
+In the smoke run every flip-flop starts at zero, and every macro word, like the output of an idle macro, holds random data (``INU_SIM_RANDOM``). The flip-flops get their start value from a copy of the cell models in the build folder, with an initial statement added to each sequential primitive, and the run fails unless every one of them got it. This matches silicon and the RTL runs, where state starts at some value that is not known. With an unknown start the first merged frame leaves the netlist with unknown pixels. In ``inu_mrg_window`` the row above a top row comes from the line buffer's read word or the tail register, which hold nothing yet, and a multiplexer selects the beat's own metric instead. The RTL gives a known sum, but the synthesized gates of the sum pass some unknown bits on. The reset check covers the start from unknown state.
+
+The top-level testbench needs Verilator (a DPI-C exit, unpacked structs, associative arrays, concurrent assertions), and Verilator's front end did not finish the netlist, so the gate-level run has a smaller testbench of its own that Icarus accepts. It takes only the commands of a case without resets, injected errors or bandwidth limits (``I``, ``B``, ``W``, ``R``, ``P``, ``S`` and the ``M`` latencies) and frames of mode ``exact`` or ``struct``. Any other line fails the run before the first clock. Its memory model answers with a fixed latency, keeps every ready high and returns read bursts in order, one beat a cycle. It checks the burst format, that no burst is read before its write response, and that each ring burst is read once per write, but it has no random stalls, interleaving or errors. Inputs change at the falling edge and outputs are sampled a quarter period before the rising edge, so the zero-delay netlist never races with the testbench. A poll gives up after 10,000 cycles.
