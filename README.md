@@ -53,7 +53,7 @@ The test command is `make lint elab test`, which `.ci/run` calls together with t
 | `make model` | Rumur model checks of the ring and reference ordering, and of the ring reader pipeline cycle by cycle, outside CI (`doc/model_check.rst`) |
 | `make synth` | ASAP7 synthesis of the default build with the storage, timing and per-unit area report, outside CI |
 | `make pnr` | the OpenROAD flow to a routed layout, unit by unit (`UNIT=inu_stat`, or all eight without `UNIT`), with the timing of both corners and the layout report, outside CI |
-| `make gls` | reset from unknown state on the `make synth` netlist in Icarus, with every control output checked, outside CI |
+| `make gls` | reset from unknown state, then the `gls_smoke` case against the reference model, on the `make synth` netlist in Icarus, outside CI |
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run (1280, 10, 8) and (4096, 14, 64).
 
@@ -76,7 +76,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Clock, slow corner, after synthesis, before placement | 450 MHz, no negative slack | worst setup slack +475.8 ps | `make synth` |
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | not complete, see below | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 known in every cycle after reset | `make gls` |
-| Gate-level smoke case on the netlist | passes | not run, see known issues | |
+| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats and 110 register reads and polls compared with the reference model, flip-flops starting at zero and macro words at random data (netlist of the RTL before the ring release change) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.5% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
 
