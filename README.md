@@ -77,7 +77,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | not complete, see below | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 known in every cycle after reset | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats and 110 register reads and polls compared with the reference model, flip-flops starting at zero and macro words at random data (netlist of the RTL before the ring release change) | `make gls` |
-| Line and branch coverage of the RTL | 90% | 98.5% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
 
 The coverage figures are from one run of the whole suite with random initial state.
