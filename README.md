@@ -57,7 +57,7 @@ The test command is `make lint elab test`, which `.ci/run` calls together with t
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run (1280, 10, 8) and (4096, 14, 64).
 
-`.ci/run` took 17 minutes on two cores (1,018 s, `env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone, with the other six cores busy): lint 12 s, elab 21 s, test 389 s, coverage 2 s, formal 71 s, mutants 522 s. It has not been timed on an idle eight-core machine.
+`.ci/run` took 30 minutes on two cores (1,785 s, `env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone, while seven unit layouts ran on the other cores at a load of 15 to 18): lint 31 s, elab 74 s, test 812 s, coverage 6 s, formal 161 s, mutants 698 s. It has not been timed on an idle machine.
 
 ## Measured results
 
@@ -76,7 +76,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Clock, slow corner, after synthesis, before placement | 450 MHz, no negative slack | worst setup slack +465.8 ps | `make synth` |
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | not complete, see below | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 known in every cycle after reset | `make gls` |
-| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats and 110 register reads and polls compared with the reference model, flip-flops starting at zero and macro words at random data (netlist of the RTL before the ring release change) | `make gls` |
+| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats and 110 register reads and polls compared with the reference model, flip-flops starting at zero and macro words at random data (Icarus, compile 81 s, run 38 min) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.6% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
 
