@@ -306,13 +306,13 @@ Sign-off
      - missed, because no unit has a complete layout
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
      - README: Measured results
-     - ``make gls`` runs the reset check only.
-     - 14 of 14 control outputs known (``make gls``)
-     - missed, because no top-level case has run on the netlist
+     - ``make gls``: the reset check from unknown state and the ``gls_smoke`` case against the reference model, in Icarus on the ``make synth`` netlist.
+     - 14 of 14 control outputs known, 512 of 512 output beats of ``gls_smoke`` (``make gls``)
+     - met, with the smoke case started from known flip-flop values (known issues)
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 1,018 s on two cores
+     - 1,785 s on two cores with the other cores loaded
      - met
    * - A release has every feature and no known data corruption or hang.
      - Known issues
