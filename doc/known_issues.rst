@@ -12,11 +12,10 @@ Targets
 Layout and gate-level check
 ---------------------------
 
-The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). It is not complete, so release 1.0 is not yet declared.
+The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). Only ``inu_mem`` has a finished layout that meets timing, so release 1.0 is not declared. The runs and their figures are in the README.
 
-- ``inu_snr`` (95,908 cells) and ``inu_tnr`` (82,300 cells) are larger than the 60,000 cells that route in 18 GB, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage. A run of ``inu_snr`` passed placement and clock-tree synthesis with no setup violation (hold repaired with 6,880 buffers) and was stopped in global routing after an hour and a half, because detailed routing would not have ended within the session, so that smaller units could run. ``inu_tnr``, ``inu_mrg`` and ``inu_csr`` have not been laid out.
-- ``inu_stat`` misses hold. Its first run stopped at pin placement (about 6,000 pins, mostly the frame contexts, on a die sized by its cells), and pins now sit one track apart. The second stopped in clock-tree synthesis: 2,580 endpoints failed hold, and repair reached the flow's buffer limit (3,051 buffers) with -27.7 ps left, worst at the write pins of the histogram's register-file macros, which the write registers beside them drive through short wires.
-- ``inu_rx`` and ``inu_stg`` stop in floorplanning, because the one ``CORE_UTILIZATION`` of 40% sizes their dies by cells alone. ``inu_rx`` has 6,146 pins against 5,956 positions on its perimeter even with pins one track apart, and the 2048x39 macro of the ``inu_stg`` short FIFO (166.6 µm tall) does not fit its 146 µm core. They need a die size of their own in ``syn/config.mk``, which has not been tried.
+- ``inu_rx``, ``inu_stg``, ``inu_mrg``, ``inu_tnr``, ``inu_snr``, ``inu_stat`` and ``inu_csr`` have no finished layout. Their runs in this release passed placement and clock-tree synthesis with hold repaired but had not finished routing within the session. A full disk stopped every run once in global routing or detailed placement, and each was resumed from its last finished step. ``inu_snr`` (94,819 cells) and ``inu_tnr`` (81,833 cells) take most of a session each on a loaded machine, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage.
+- Every unit as its own top carries the three frame contexts on its ports (about 6,000 pins), and most inputs go straight into a register at the 20 ps minimum port delay. Hold repair therefore inserts thousands of buffers (13,244 in ``inu_csr``, 12,957 in ``inu_tnr``), and it stopped ``inu_mem`` and ``inu_stat`` at the flow's default limit of 20% of the cells, before ``syn/platform.tcl`` raised it to 60%.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). From an unknown start, output beat 4 of the first frame has unknown pixel bits, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The unknown start is covered only by the reset check of the control outputs.
 - The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the 313,000-cell netlist.
 

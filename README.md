@@ -100,23 +100,29 @@ The coverage figures are from one run of the whole suite with random initial sta
 
 ### Layout
 
-Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps and a minimum of 20 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. Each row is one run of `make pnr UNIT=<unit>`.
+Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps and a minimum of 20 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. Hold repair may add buffers up to 60% of a unit's cells (`syn/platform.tcl`), because every unit has thousands of input ports at the 20 ps minimum delay. Each row is one run of `make pnr UNIT=<unit>`, with the figures of `syn/report.py`.
 
 | Unit | Attempt | Result |
 | --- | --- | --- |
 | inu_mem | 1 (earlier RTL) | routed, 0 DRC violations, setup +7.1 ps at WC, hold -2.3 ps at BC (missed) |
-| inu_mem | 2 | stopped in clock-tree synthesis, hold repair at the buffer limit with -13.8 ps (missed) |
-| inu_mem | 3 (hold buffers up to 60% of the cells) | routed, 4,546 cells, 63% utilization, 0 DRC violations, setup +76.4 ps at WC and +249.4 ps at BC, hold +46.9 ps at WC and +9.2 ps at BC (met) |
-| inu_snr | 1 | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
+| inu_mem | 2 (hold buffers up to 20%) | stopped in clock-tree synthesis, hold repair at the buffer limit with -13.8 ps (missed) |
+| inu_mem | 3 | routed, 4,546 cells, 63% utilization, 0 DRC violations, setup +76.4 ps at WC and +249.4 ps at BC, hold +46.9 ps at WC and +9.2 ps at BC (met) |
 | inu_stat | 1 | stopped at pin placement, about 6,000 pins on the die's perimeter (pins now one track apart) |
-| inu_stat | 2 | stopped in clock-tree synthesis, hold repair at the buffer limit with -27.7 ps at the register-file macros (missed) |
+| inu_stat | 2 (hold buffers up to 20%) | stopped in clock-tree synthesis, hold repair at the buffer limit with -27.7 ps at the register-file macros (missed) |
+| inu_stat | 3 | clock tree built with hold repaired (3,586 buffers); not finished in the session |
 | inu_rx | 1 | stopped at pin placement, 6,146 pins against 5,956 positions on a die sized by its cells |
+| inu_rx | 2 (hold buffers up to 20%) | clock tree built with hold repaired (627 buffers); not finished in the session |
 | inu_stg | 1 | stopped in floorplanning, the 2048x39 macro is taller than a core sized by its cells |
-| inu_mrg, inu_tnr, inu_csr | | not run |
+| inu_stg | 2 (hold buffers up to 20%) | not finished in the session |
+| inu_mrg | 1 (hold buffers up to 20%) | clock tree built with hold repaired (3,386 buffers); not finished in the session |
+| inu_csr | 1 (hold buffers up to 20%) | clock tree built with hold repaired (13,244 buffers); not finished in the session |
+| inu_tnr | 1 (hold buffers up to 20%) | clock tree built with hold repaired (12,957 buffers); not finished in the session |
+| inu_snr | 1 (earlier RTL) | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
+| inu_snr | 2 (hold buffers up to 20%) | clock tree built with hold repaired (5,334 buffers); not finished in the session |
 
 ## Release
 
-Release 1.0 is not yet declared. Every feature of the requirements is built and tested, but no unit has a complete layout yet, the gate-level smoke case has not run (`doc/known_issues.rst`).
+Release 1.0 is not declared, because a release must pass `make pnr` on every unit and only `inu_mem` has a finished layout. Every feature of the requirements is built and tested (`doc/traceability.rst` lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist (`doc/known_issues.rst`). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
 ## Known issues
 
