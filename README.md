@@ -116,9 +116,9 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 | inu_stg | 2 (hold buffers up to 20%) | not finished in the session |
 | inu_mrg | 1 (hold buffers up to 20%) | clock tree built with hold repaired (3,386 buffers); not finished in the session |
 | inu_csr | 1 (hold buffers up to 20%) | clock tree built with hold repaired (13,244 buffers); not finished in the session |
-| inu_tnr | 1 (hold buffers up to 20%) | clock tree built with hold repaired (12,957 buffers); not finished in the session |
+| inu_tnr | 1 (hold buffers up to 20%) | placed and clock tree built with no setup violation; hold repair stopped at the buffer limit (12,957 buffers) with -35.1 ps against the 10 ps margin at the write-data pins of a register-file macro; stopped in global routing to leave the machine to the smaller units (missed, unfinished) |
 | inu_snr | 1 (earlier RTL) | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
-| inu_snr | 2 (hold buffers up to 20%) | clock tree built with hold repaired (5,334 buffers); not finished in the session |
+| inu_snr | 2 (hold buffers up to 20%) | placed and clock tree built with no setup violation, hold repaired (5,334 buffers); stopped before global routing to leave the machine to the smaller units (unfinished) |
 
 ## Release
 
