@@ -113,9 +113,9 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 | inu_rx | 1 | stopped at pin placement, 6,146 pins against 5,956 positions on a die sized by its cells |
 | inu_rx | 2 (hold buffers up to 20%) | clock tree built with hold repaired (627 buffers); not finished in the session |
 | inu_stg | 1 | stopped in floorplanning, the 2048x39 macro is taller than a core sized by its cells |
-| inu_stg | 2 (hold buffers up to 20%) | not finished in the session |
-| inu_mrg | 1 (hold buffers up to 20%) | clock tree built with hold repaired (3,386 buffers); not finished in the session |
-| inu_csr | 1 (hold buffers up to 20%) | clock tree built with hold repaired (13,244 buffers); not finished in the session |
+| inu_stg | 2 (hold buffers up to 20%) | placed, clock tree built, hold repaired (4,456 buffers); after global routing -9.0 ps setup at WC on the path to the output port `lng_ready_o`; stopped in detailed routing at 8.9 GB so that smaller runs could finish in memory (missed, unfinished) |
+| inu_mrg | 1 (hold buffers up to 20%) | placed, clock tree built, hold repaired (3,386 buffers); after global routing +315.9 ps setup at WC and hold clear; stopped by the kernel's out-of-memory killer in detailed routing (9.1 GB, with four other layouts running) (unfinished) |
+| inu_csr | 1 (hold buffers up to 20%) | placed, clock tree built, hold repaired (13,244 buffers); after global routing +1.2 ps setup at WC and hold clear; stopped at the start of detailed routing so that smaller runs could finish in memory (unfinished) |
 | inu_tnr | 1 (hold buffers up to 20%) | placed and clock tree built with no setup violation; hold repair stopped at the buffer limit (12,957 buffers) with -35.1 ps against the 10 ps margin at the write-data pins of a register-file macro; stopped in global routing to leave the machine to the smaller units (missed, unfinished) |
 | inu_snr | 1 (earlier RTL) | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
 | inu_snr | 2 (hold buffers up to 20%) | placed and clock tree built with no setup violation, hold repaired (5,334 buffers); stopped before global routing to leave the machine to the smaller units (unfinished) |
