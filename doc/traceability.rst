@@ -302,8 +302,8 @@ Sign-off
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
      - ``make pnr``.
-     -
-     - missed, because no unit has a complete layout
+     - ``inu_mem`` routed with 0 DRC violations, setup +76.4 ps at WC, hold +9.2 ps at BC
+     - missed, because only ``inu_mem`` has a finished layout (README: Layout)
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
      - README: Measured results
      - ``make gls``: the reset check from unknown state and the ``gls_smoke`` case against the reference model, in Icarus on the ``make synth`` netlist.
