@@ -33,13 +33,13 @@ Inuvik-ISP is a raw-domain HDR merge and denoise engine for 3840-pixel staggered
 | --- | --- |
 | `rtl/` | RTL, one folder per unit, shared pieces in `rtl/common`, file list `rtl/inu.f` |
 | `dv/` | testbench (`dv/tb`), reference model (`dv/model`), test cases (`dv/tests/cases`), unit testbenches (`dv/unit`) |
-| `doc/` | interface, datapath, architecture, verification, design review |
+| `doc/` | interface, datapath, architecture, verification, test plan, traceability, formal verification, mutation testing, model checking, design review, known issues |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
 | `sw/` | C register header |
 
 ## Build and test
 
-The test command is `make lint elab test`, which `.ci/run` calls together with the sign-off targets below. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and a C++ compiler. `.ci/run` installs what is missing (ccache is optional and only saves build time) and ends with one line `N passed, N failed`.
+The test command is `make lint elab test`, which `.ci/run` calls together with the sign-off targets below. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and a C++ compiler. `.ci/run` installs Verilator, Yosys, NumPy and ccache where they are missing (ccache only saves build time). It cannot install slang or SymbiYosys, so a machine without them fails with the missing tool named. It ends with one line `N passed, N failed`.
 
 | Target | What it does |
 | --- | --- |
@@ -48,9 +48,9 @@ The test command is `make lint elab test`, which `.ci/run` calls together with t
 | `make test` | unit testbenches (the macro tiling testbench among them), model self-test and every top-level case of `dv/tests/cases` against the reference model, built with assertions and line coverage |
 | `make tiling` | the macro tilings of every RAM shape of the three builds on the ASAP7 macro models, against directed patterns and random traffic |
 | `make coverage` | line and branch figures and cover points from the last `make test` of the same tree (runs the tests if there is none) |
-| `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue (`doc/formal.rst`) |
-| `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (`doc/mutants.rst`) |
-| `make model` | Rumur model checks of the ring and reference ordering, and of the ring reader pipeline cycle by cycle, outside CI (`doc/model_check.rst`) |
+| `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue (formal verification note) |
+| `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (mutation testing note) |
+| `make model` | Rumur model checks of the ring and reference ordering, and of the ring reader pipeline cycle by cycle, outside CI (model checking note) |
 | `make synth` | ASAP7 synthesis of the default build with the storage, timing and per-unit area report, outside CI |
 | `make pnr` | the OpenROAD flow to a routed layout, unit by unit (`UNIT=inu_stat`, or all eight without `UNIT`), with the timing of both corners and the layout report, outside CI |
 | `make gls` | reset from unknown state, then the `gls_smoke` case against the reference model, on the `make synth` netlist in Icarus, outside CI |
@@ -63,15 +63,15 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 
 | Target | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
-| Memory bandwidth, 4K60 line timing at 3,296 pixels, 12 bits, 1 µs, memory at 75% | no input overflow | no overflow | `make test` (`bw_4k60`) |
-| Memory bandwidth, 3840 at the densest port timing, memory at 65% | no input overflow | no overflow | `make test` (`bw_3840_dense`) |
-| Temporal noise, static scene, blend floor 1/4, spatial filter off | at least 2.4 times after 12 frames | 2.53 | `make test` (`noise_tnr`) |
+| Memory bandwidth, 4K60 line timing at 3,296 pixels, 12 bits, 1 µs, memory at 75%, two frames of 24 lines | no input overflow | no overflow | `make test` (`bw_4k60`) |
+| Memory bandwidth, 3840 at the densest port timing, memory at 65%, two frames of 24 lines | no input overflow | no overflow | `make test` (`bw_3840_dense`) |
+| Temporal noise, static scene, blend floor 1/4, spatial filter off, code step 0.35 sigma | at least 2.4 times after 12 frames | 2.53 | `make test` (`noise_tnr`) |
 | Temporal noise above the merge knee, ratio 16, same settings | at least 2.4 times after 12 frames | 2.63 (model 2.63) | `make test` (`noise_highlight`) |
 | Temporal noise across the merge knee, ratio 16, same settings | at least 2.4 times after 12 frames | 2.59 (model 2.59) | `make test` (`noise_knee`) |
-| Motion above the knee, ratio 16, edge of about 10 sigma | blend factor of moving pixels at least 0.95, of still pixels at most 0.30 | 0.983 and 0.251 | `make test` (`tnr_motion_highlight`) |
+| Motion above the knee, ratio 16, edge of about 10 sigma | project check from the design review: blend factor of moving pixels at least 0.95, of still pixels at most 0.30 | 0.983 and 0.251 | `make test` (`tnr_motion_highlight`) |
 | Companding error | below 0.25 sigma at every level | worst 0.164 sigma | `make test` (`accuracy`) |
 | Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma | `make test` (`accuracy`) |
-| Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | see known issues |
+| Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | calculation: 450 MHz / (3,840 x 2,250 cycles), see known issues |
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 504.1 kbit (464,896 macro bits in 41 macros, 39,233 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement | 450 MHz, no negative slack | worst setup slack +465.8 ps | `make synth` |
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | not complete, see below | `make pnr` |
@@ -122,8 +122,8 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 
 ## Release
 
-Release 1.0 is not declared, because a release must pass `make pnr` on every unit and only `inu_mem` has a finished layout. Every feature of the requirements is built and tested (`doc/traceability.rst` lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist (`doc/known_issues.rst`). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
+Release 1.0 is not declared, because a release must pass `make pnr` on every unit and only `inu_mem` has a finished layout. Every feature of the requirements is built and tested (the traceability note lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist (see Known issues). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+The known-issues list is kept in `doc/` with the other notes.
