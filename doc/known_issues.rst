@@ -14,7 +14,7 @@ Layout and gate-level check
 
 The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). Only ``inu_mem`` has a finished layout that meets timing, so release 1.0 is not declared. The runs and their figures are in the README.
 
-- ``inu_rx``, ``inu_stg``, ``inu_mrg``, ``inu_tnr``, ``inu_snr``, ``inu_stat`` and ``inu_csr`` have no finished layout. Their runs in this release passed placement and clock-tree synthesis with hold repaired but had not finished routing within the session. A full disk stopped every run once in global routing or detailed placement, and each was resumed from its last finished step. ``inu_snr`` (94,819 cells) and ``inu_tnr`` (81,833 cells) take most of a session each on a loaded machine, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage.
+- ``inu_rx``, ``inu_stg``, ``inu_mrg``, ``inu_tnr``, ``inu_snr``, ``inu_stat`` and ``inu_csr`` have no finished layout. Every one of them was placed and got its clock tree with no setup violation. After global routing ``inu_rx`` (+2.8 ps), ``inu_stat`` (+39.6 ps), ``inu_mrg`` (+315.9 ps) and ``inu_csr`` (+1.2 ps) met setup at WC with hold clear, but none finished detailed routing within the session: detailed routing takes 5 to 9 GB and most of an hour per iteration on these units, so several at once exhaust 24 GB (the kernel stopped ``inu_mrg``, and ``inu_csr``, ``inu_stg``, ``inu_tnr`` and ``inu_snr`` were stopped to let ``inu_rx`` and ``inu_stat`` go on). A full disk had also stopped every run once, and each was resumed from its last finished step. ``inu_snr`` (94,819 cells) and ``inu_tnr`` (81,833 cells) take most of a session each, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage. The units should be routed one or two at a time.
 - Every unit as its own top carries the three frame contexts on its ports (about 6,000 pins), and most inputs go straight into a register at the 20 ps minimum port delay. Hold repair therefore inserts thousands of buffers (13,244 in ``inu_csr``, 12,957 in ``inu_tnr``), and it stopped ``inu_mem`` and ``inu_stat`` at the flow's default limit of 20% of the cells, before ``syn/platform.tcl`` raised it to 60%.
 - ``inu_stg`` has a combinational path from the frame-event input ``fev_i`` to the ready output ``lng_ready_o``. With 880 ps of the period budgeted outside the unit on each side, 412 ps are left inside it, and the path misses by 9.0 ps at WC after global routing. In the whole top (``make synth``) the path runs between registers of ``inu_rx`` and meets timing, so only the unit-level budget is missed. A register on the path would close it in the RTL, and none has been added.
 - ``inu_tnr`` misses hold at the write-data pins of a register-file macro, which its write registers drive through short wires (-35.1 ps against the 10 ps margin at the end of clock-tree synthesis, with hold buffers limited to 20% of the cells). The same kind of path in ``inu_stat`` closed once the limit was raised to 60%, and ``inu_tnr`` has not been run again.

@@ -109,9 +109,9 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 | inu_mem | 3 | routed, 4,546 cells, 63% utilization, 0 DRC violations, setup +76.4 ps at WC and +249.4 ps at BC, hold +46.9 ps at WC and +9.2 ps at BC (met) |
 | inu_stat | 1 | stopped at pin placement, about 6,000 pins on the die's perimeter (pins now one track apart) |
 | inu_stat | 2 (hold buffers up to 20%) | stopped in clock-tree synthesis, hold repair at the buffer limit with -27.7 ps at the register-file macros (missed) |
-| inu_stat | 3 | clock tree built with hold repaired (3,586 buffers); not finished in the session |
+| inu_stat | 3 | placed, clock tree built, hold repaired (3,586 buffers); after global routing +39.6 ps setup at WC and hold clear; detailed routing in its second iteration with 1,650 violations left when the session ended (unfinished) |
 | inu_rx | 1 | stopped at pin placement, 6,146 pins against 5,956 positions on a die sized by its cells |
-| inu_rx | 2 (hold buffers up to 20%) | clock tree built with hold repaired (627 buffers); not finished in the session |
+| inu_rx | 2 (hold buffers up to 20%) | placed, clock tree built, hold repaired (627 buffers); after global routing +2.8 ps setup at WC and hold clear; detailed routing in its third iteration with 735 violations left when the session ended (unfinished) |
 | inu_stg | 1 | stopped in floorplanning, the 2048x39 macro is taller than a core sized by its cells |
 | inu_stg | 2 (hold buffers up to 20%) | placed, clock tree built, hold repaired (4,456 buffers); after global routing -9.0 ps setup at WC on the path to the output port `lng_ready_o`; stopped in detailed routing at 8.9 GB so that smaller runs could finish in memory (missed, unfinished) |
 | inu_mrg | 1 (hold buffers up to 20%) | placed, clock tree built, hold repaired (3,386 buffers); after global routing +315.9 ps setup at WC and hold clear; stopped by the kernel's out-of-memory killer in detailed routing (9.1 GB, with four other layouts running) (unfinished) |
