@@ -29,9 +29,9 @@ Function
      - met
    * - Per-exposure black level and 33-knot linearization.
      - Datapath: Black level and linearization
-     - ``unit/rx`` (random black levels, clip levels and knots against the testbench's own calculation, with backpressure). ``regs_b2b`` changes both black levels at the top.
+     - ``unit/rx`` (random black levels, clip levels and knots against the testbench's own calculation, with backpressure). ``pwl_knots``, ``pwl_knots_10`` and ``pwl_knots_14`` program black levels and knots of both exposures in every frame at 12, 10 and 14 bits. ``regs_b2b`` changes both black levels at the top.
      -
-     - met, but every top-level case runs the reset knots
+     - met
    * - Short, long and missing lines and frames are detected, counted and flagged, and the block recovers at the next start of frame.
      - Interface: Errors
      - ``geom_lines``, ``missing_lines``, ``missing_short``, ``missing_long``, ``cut_frame``, ``lost_short_tall``, ``lost_short_many``, ``unit/rx``, ``unit/stg``. Frames after each fault are compared exactly, and the error counters are read back at the end of every case.
@@ -44,14 +44,14 @@ Function
      - met
    * - The long exposure leads by 0 to ``MAX_STAGGER`` lines, set per frame. Its lines are packed at sensor width into a DRAM ring and read back in step with the matching short line.
      - Interface: Input stream, DRAM layout. Architecture: Stagger ring
-     - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``regs_b2b`` (stagger changes every frame), ``max_stagger8_dense``, ``width_change_ring``, ``unit/stg``, ``unit/stg/gearbox``.
+     - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``regs_b2b`` (stagger changes every frame), ``max_stagger8_dense``, ``width_change_ring``, ``unit/stg``, ``unit/stg/gearbox``. The DRAM layout checker compares the address and packed contents of every ring write in every case.
      -
-     - met, but ring addresses are compared with the DRAM layout only in ``unit/stg``
+     - met, but only addresses are compared in the three overflow cases
    * - The temporal reference is kept in DRAM as 12-bit companded codes.
      - Datapath: Compander. Interface: DRAM layout
-     - Every case with ``TNR_EN`` set (the stored codes are read back and expanded, output exact). ``unit/tnr`` counts read and write bursts per frame against rows of 12 bits a pixel. ``unit/comp``.
+     - Every case with ``TNR_EN`` set (the stored codes are read back and expanded, output exact). The DRAM layout checker compares the address and packed contents of every reference write, and the rows of every reference read, with the layout. ``unit/tnr`` counts read and write bursts per frame against rows of 12 bits a pixel. ``unit/comp``.
      -
-     - met, but reference addresses and packing are not compared with the DRAM layout
+     - met, but a reference read is matched against every filtered frame since reset, not the frame in progress
    * - Every line buffer holds companded values.
      - Architecture: Storage budget
      - None. The spatial filter rows hold 12-bit compander codes, the short FIFO holds the sensor's raw codes and the ghost rows an 8-bit metric.
@@ -121,7 +121,7 @@ Function
      - Interface: Requests that meet
      - ``unit/csr`` (a pending write and a rewrite of ``APPLY`` in a commit cycle, a counter write at an increment, a set and a clear of one interrupt bit, an allocation with no free context). ``unit/stat`` (hits on one bin in consecutive cycles, a read in the publish cycle). ``make formal`` (``inu_csr_ctx``, error events in the allocation cycle). The ring and reference rows through the memory model, ``unit/stg`` (``cut_half_read``, ``ring_full_start``, and the release cases ``release_reuse``, ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset``, ``release_werr``) and ``make model``.
      -
-     - met, except a write of ``SFIFO_PEAK`` in the cycle of a new peak, which no test places on that cycle
+     - met. A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in ``unit/csr``, because the short FIFO level is not visible at the ports
    * - One 450 MHz clock for pixels, AXI and APB.
      - Architecture
      - ``make synth`` (slow corner, before placement). ``make pnr`` for the layout.
