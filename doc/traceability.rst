@@ -282,7 +282,7 @@ Sign-off
    * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
      - Test plan: Code coverage
      - ``make coverage``, which fails below 90% or on a missed cover point. ``dv/coverage_waivers.txt`` holds no waiver.
-     - 98.5% lines, 99.4% branches, 19 of 19 cover points (``make coverage``)
+     - 98.6% lines, 99.4% branches, 19 of 19 cover points (``make coverage``)
      - met
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification
@@ -292,7 +292,7 @@ Sign-off
    * - 30 one-line mutants, each killed or proved equivalent, at most two waived.
      - Mutants
      - ``make mutants``.
-     - 24 killed, 5 equivalent, 1 waived (``make mutants``, the inu_csr rows from ``scripts/mutants.py run --units csr``)
+     - 24 killed, 5 equivalent, 1 waived (``make mutants``)
      - met
    * - Model check of the ring and reference ordering.
      - Model check of the memory ordering rules
