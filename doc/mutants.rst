@@ -208,6 +208,6 @@ Row 16 (``s0_valid_q`` reset to 1 in inu_snr) is waived. After reset the mutant 
 Run
 ---
 
-``make mutants`` ran all 30 rows in 587 s on two cores (the whole of ``.ci/run`` under ``taskset -c 0,1``, on a machine whose other cores were busy) and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. The four eqy proofs took 37 s (row 18), 57 s (row 8), 105 s (row 2) and 153 s (row 27) and are part of that time. Most of the rest is the builds of the copies, 45 to 60 s for each inu_rx row and 20 to 40 s for each inu_stg row.
+``make mutants`` ran all 30 rows in 698 s on two cores, as part of ``.ci/run`` under ``taskset -c 0,1`` on a machine whose other cores were busy, and ended with ``30 passed, 0 failed``. Of these rows 24 were killed, five were proved equivalent and one was waived. The five eqy proofs took 19 s (row 26), 46 s (row 18), 56 s (row 8), 111 s (row 2) and 168 s (row 27) and are part of that time. Most of the rest is the builds of the copies.
 
-In that run the four inu_csr rows were counted as kills without being tested. Their copies lacked ``sw/``, so the testbench's preparation step could not make its register include and failed before the build. The script now copies ``sw/`` and counts a failed preparation step as no kill. Run again with ``--units csr``, rows 23 to 25 are killed by ``unit/csr`` and row 26 survives and is proved equivalent, which leaves the table at 24 killed, five proved equivalent and one waived. The other units' rows have not been run again.
+An earlier run counted the four inu_csr rows as kills without testing them, because their copies lacked ``sw/`` and the testbench's preparation step failed before the build. The script now copies ``sw/`` and counts a failed preparation step as no kill, and the run above tested those rows: rows 23 to 25 are killed by ``unit/csr``, and row 26 survives and is proved equivalent.
