@@ -104,7 +104,7 @@ The bitwuzla and boolector runs of ``inu_stg_queue`` were made before its last R
 Planted faults
 --------------
 
-Each fault below was applied by hand to a copy of ``inu_mem.sv`` and run against the two proof tasks. An induction failure leaves the proof undecided (UNKNOWN), which ``make formal`` counts as a failure, and names the first helper or property that breaks. To see a trace from reset, the same copy was also checked with ``abc bmc3`` to depth 24 (8 where the proof already failed at step 3, 30 for the never-falling read count) on a harness with the helpers removed, so that the trace shows a stated property failing.
+Each fault below was applied to a copy of ``inu_mem.sv`` and run against the two proof tasks, outside ``make formal``. An induction failure leaves the proof undecided (UNKNOWN), which ``make formal`` counts as a failure, and names the first helper or property that breaks. To see a trace from reset, the same copy was also checked with ``abc bmc3`` to depth 24 (8 where the proof already failed at step 3, 30 for the never-falling read count) on a harness with the helpers removed, so that the trace shows a stated property failing.
 
 .. list-table::
    :header-rows: 1
