@@ -70,7 +70,7 @@ The model lists, in the order the block must write them, every ring line that th
 - Every reference read must fall in a row that a filtered frame reads at its offset, and every burst that the model needs for an output row must be read. The checker does not know which frame is in progress, so a read is matched against every filtered frame between two resets, and a stray read of a bypassed frame passes where another frame reads the same row of the same buffer.
 - A ring read must name a slot holding a checked line and a burst below that line's count.
 
-Cases that overflow lose lines at times the model does not follow (the frames expected as ``any`` and the counters set by hand), so there the file carries no contents and only the addresses are checked. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.
+Cases that overflow lose lines at times the model does not follow (the frames expected as ``any`` and the counter values given in the case file), so there the file carries no contents and only the addresses are checked. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.
 
 The testbench writes every output beat to ``out.txt`` as ``cycle data user last`` for the target measurements.
 
