@@ -126,6 +126,6 @@ Gate-level check
 
 The case has two 64 x 8 frames at stagger 2 with the temporal and spatial filters on and ghost detection set, on a log gradient with a moving rectangle. The first frame bypasses the temporal filter and writes the reference, the second reads it back, so every unit and all four memory streams are in the path. The statistics of the second frame are read back and compared. The memory answers in 100 cycles, and the final counter check waits 400 cycles instead of 2,000, so the case takes about 4,700 cycles. ``make test`` runs the same case on the RTL in the top-level testbench.
 
-In the smoke run every flip-flop starts at zero, and every macro word, like the output of an idle macro, holds random data (``INU_SIM_RANDOM``). The flip-flops get their start value from a copy of the cell models in the build folder, with an initial statement added to each sequential primitive, and the run fails unless every one of them got it. This matches silicon and the RTL runs, where state starts at some value that is not known. With an unknown start the first merged frame leaves the netlist with unknown pixels. In ``inu_mrg_window`` the row above a top row comes from the line buffer's read word or the tail register, which hold nothing yet, and a multiplexer selects the beat's own metric instead. The RTL gives a known sum, but the synthesized gates of the sum pass some unknown bits on. The reset check covers the start from unknown state.
+In the smoke run every flip-flop starts at zero, and every macro word, like the output of an idle macro, holds random data (``INU_SIM_RANDOM``). The flip-flops get their start value from a copy of the cell models in the build folder, with an initial statement added to each sequential primitive, and the run fails unless every one of them got it. Zero is one of the states that silicon can start in, and the RTL runs start every flip-flop at a random value instead. With an unknown start the first merged frame leaves the netlist with unknown pixels. In ``inu_mrg_window`` the row above a top row comes from the line buffer's read word or the tail register, which hold nothing yet, and a multiplexer selects the beat's own metric instead. The RTL gives a known sum, but the synthesized gates of the sum pass some unknown bits on. From an unknown start only the control outputs are checked, by the reset check.
 
 The top-level testbench needs Verilator (a DPI-C exit, unpacked structs, associative arrays, concurrent assertions), and Verilator's front end did not finish the netlist, so the gate-level run has a smaller testbench of its own that Icarus accepts. It takes only the commands of a case without resets, injected errors or bandwidth limits (``I``, ``B``, ``W``, ``R``, ``P``, ``S`` and the ``M`` latencies) and frames of mode ``exact`` or ``struct``. Any other line fails the run before the first clock. Its memory model answers with a fixed latency, keeps every ready high and returns read bursts in order, one beat a cycle. It checks the burst format, that no burst is read before its write response, and that each ring burst is read once per write, but it has no random stalls, interleaving or errors. Inputs change at the falling edge and outputs are sampled a quarter period before the rising edge, so the zero-delay netlist never races with the testbench. A poll gives up after 10,000 cycles.
