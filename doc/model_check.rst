@@ -120,7 +120,7 @@ Test faults, applied to copies: no read gating (fault 1, caught as a stale read 
 Points the models decide
 ------------------------
 
-The specification leaves these points open. Each model takes the choice below, and the specification should state it.
+The models had to decide the points below. The interface note states the ones seen at the ports (Input stream, Requests that meet), and the architecture note the ring reader's (Stagger ring). The start of the reference reads at the temporal filter and the restart of a buffer's write-response count are stated only here.
 
 - A line whose read is partly issued when its frame ends at the join (a frame cut short) is not freed at once. No further burst of it is issued, and the slot is freed when the last burst already requested has returned. Freeing it at once lets the ring write a new line into the slot while the old read is still in flight (test fault 1 of the ring model).
 - A slot of a released line can be freed while its writes are still in flight. This is safe because ring writes share one ID, so the new line's writes are performed after the old ones and the reader waits for the new line's responses. The writer must take no further beat of a line once its frame is released. The bursts that it has already buffered are still written, which is safe for the same reason, and the pipeline model writes them.
