@@ -46,7 +46,7 @@ Features and cases
    * - Geometry errors, cut and missing frames
      - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
      - ``frame_cut_then_good``
-   * - Ring slots and contexts of unpaired long frames: releases back to back and mixed with paired, cut and short-only frames, at stagger 2, 16 and 64, with the memory at 1 µs, stalled to 5% or with 6,000-cycle reads, each case ending with two tall frames so that a range left unfreed overflows the ring
+   * - Ring slots and contexts of unpaired long frames: releases back to back and mixed with paired, cut and short-only frames, at stagger 2, 8, 16 and 64, with the memory at 1 µs, stalled to 5% or with 6,000-cycle reads, each case ending with two tall frames so that a range left unfreed overflows the ring
      - ``release_unpaired_burst``, ``release_unpaired_mix``, ``release_unpaired_s64``, ``release_unpaired_stall``, ``release_cut_slow_read``
      -
    * - Pairing window: a long frame cut at S + 2 lines or fewer without a partner is released (``unpaired_cut_long``), a short start of frame that finds S + 3 lines is joined with the long exposure absent (``late_short_lead``), and one that finds fewer than S lines keeps the long frame in progress, which is then cut with ``GEOM_L`` (``early_short_release``), paired with a later short start of frame or released past S + 2 lines (``early_short_pair``)
