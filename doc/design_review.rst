@@ -96,7 +96,7 @@ The ring queue now frees a released range by marking its first slot, and the fre
      - Severity
      - Fix
      - Covered by
-   * - T1. The join ends a cut frame whose long frame goes on, after the reader has read every line written, so the release marks nothing. The frame's next long line starts in the cycle of the release. The plan says a released frame takes no further line but not which wins in that cycle.
+   * - T1. The join ends a cut frame whose long frame goes on, after the reader has read every line written, so the release marks nothing. The frame's next long line starts in the cycle of the release. The architecture note (Stagger ring) says that a released frame takes no further line, but not which wins in that cycle.
      - none
      - No fault. No slot is lost in any of the cycles tried.
      - ``release_line_start`` (the line starts at each of the 40 cycles from the next short start of frame on, and no line is unread at that start of frame)
