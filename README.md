@@ -39,7 +39,7 @@ Inuvik-ISP is a raw-domain HDR merge and denoise engine for 3840-pixel staggered
 
 ## Build and test
 
-The test command is `make lint elab test`, which `.ci/run` calls together with the sign-off targets below. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and a C++ compiler. `.ci/run` installs Verilator, Yosys, NumPy and ccache where they are missing (ccache only saves build time). It cannot install slang or SymbiYosys, so a machine without them fails with the missing tool named. It ends with one line `N passed, N failed`.
+The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make elab` and `make test`, then `make coverage`, `make formal` and `make mutants`, and ends with one line `N passed, N failed`. These need Verilator 5 (the suite runs on 5.052), slang, Yosys with `read_slang`, SymbiYosys with the Yices solver, eqy, Python 3 with NumPy and a C++ compiler. Where they are missing, `.ci/run` installs Verilator, Yosys and ccache from Debian and NumPy from PyPI (ccache only saves build time). Debian's Yosys has no `read_slang`, and `.ci/run` installs no slang, SymbiYosys, Yices or eqy, so a machine without them fails with the missing tool named. The targets outside CI need the OpenROAD flow named by `FLOW_HOME` (`make synth`, `make pnr`), Icarus Verilog 13 (`make gls`) and Rumur (`make model`).
 
 | Target | What it does |
 | --- | --- |
@@ -69,13 +69,13 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Temporal noise above the merge knee, ratio 16, same settings | at least 2.4 times after 12 frames | 2.63 (model 2.63) | `make test` (`noise_highlight`) |
 | Temporal noise across the merge knee, ratio 16, same settings | at least 2.4 times after 12 frames | 2.59 (model 2.59) | `make test` (`noise_knee`) |
 | Motion above the knee, ratio 16, edge of about 10 sigma | project check from the design review: blend factor of moving pixels at least 0.95, of still pixels at most 0.30 | 0.983 and 0.251 | `make test` (`tnr_motion_highlight`) |
-| Companding error | below 0.25 sigma at every level | worst 0.164 sigma | `make test` (`accuracy`) |
-| Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma | `make test` (`accuracy`) |
+| Companding error | below 0.25 sigma at every level | worst 0.164 sigma over 16 octave bins | `make test` (`accuracy`) |
+| Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | calculation: 450 MHz / (3,840 x 2,250 cycles), see known issues |
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 504.1 kbit (464,896 macro bits in 41 macros, 39,233 flip-flops) | `make synth` |
-| Clock, slow corner, after synthesis, before placement | 450 MHz, no negative slack | worst setup slack +465.8 ps | `make synth` |
+| Clock, slow corner, after synthesis, before placement, data pins (reset recovery is timed by `make pnr`) | 450 MHz, no negative slack | worst setup slack +465.8 ps | `make synth` |
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | not complete, see below | `make pnr` |
-| Reset from unknown state on the netlist | every control output known | all 14 known in every cycle after reset | `make gls` |
+| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats and 110 register reads and polls compared with the reference model, flip-flops starting at zero and macro words at random data (Icarus, compile 81 s, run 38 min) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.6% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
