@@ -162,6 +162,6 @@ What is left out
 - The ``inu_mem`` wait bounds are proved with AXI always ready only. With a slow memory a wait has no bound, since the master cannot issue what the memory does not take.
 - Reads can wait without bound while the ring write stays urgent. This is the arbitration's intent, so the read wait bound excuses it rather than proving it away.
 - That each ring slot is read at most once per write belongs to the ring reader (``inu_stg_rd``), which is not in the harness. The queue harness assumes it.
-- The queue harness does not model the join. Frame ends and frame events are free, limited only to a valid head and a short-frame queue with room.
+- The queue harness does not model the join. Frame ends and frame events are free, limited only to a valid head, a short-frame queue with room and the five listed event kinds, which are all that ``inu_rx`` sends.
 - Settings copies of the contexts are not proved.
 - A ring slot counts as released when the free pointer passes it inside a released range, which the harness takes from the queue's own logic, so the proof does not check which slots a release covers. The ring reader pipeline model (``make model``) and the ``release_reuse`` case of the ``inu_stg`` unit testbench check that. The writer contract of the harness lets a line go only to a long frame that takes lines, as the ring writer does.

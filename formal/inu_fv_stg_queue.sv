@@ -173,8 +173,11 @@ module inu_fv_stg_queue
                      (!read_t || (alloc_q && (look_seq_i == seq_q) && !read_q)) &&
                      (!ret_t || (reading_q && (ret_seq_i == seq_q))) &&
                      (!skip_t || (alloc_q && !read_q && (skip_seq_i == seq_q)));
+  // Frame events are of the listed kinds only, as inu_rx sends them (asserted in simulation).
   assign frames_ok = (!frame_end_i || head_valid) &&
-                     (!sfq_push || (u_queue.sfq_count_q < 3'd4));
+                     (!sfq_push || (u_queue.sfq_count_q < 3'd4)) &&
+                     (fev_i.kind inside {FEV_NONE, FEV_SHT_PAIR, FEV_SHT_ABSENT, FEV_LNG_CLOSE,
+                                         FEV_LNG_RELEASE});
 
   // PROPERTIES
   logic reuse_ok;

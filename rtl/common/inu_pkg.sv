@@ -166,13 +166,16 @@ package inu_pkg;
     logic [CtxW-1:0] ctx;
   } inu_nr_beat_t;
 
-  // FRAME EVENTS (inu_rx ingress to inu_stg), applied before a beat of the same cycle
+  // FRAME EVENTS (inu_rx ingress to inu_stg), applied before a beat of the same cycle.
+  // The two long-frame events, and only they, have bit FevLngBit set: inu_stg refuses no more
+  // long lines from that one wire, which keeps its long-ready path short at the unit boundary.
+  localparam int unsigned FevLngBit = 2;
   typedef enum logic [2:0] {
-    FEV_NONE        = 3'd0,
-    FEV_LNG_CLOSE   = 3'd1,  // latest long frame gets no more lines
-    FEV_LNG_RELEASE = 3'd2,  // latest long frame released unpaired, slots freed, lines discarded
-    FEV_SHT_PAIR    = 3'd3,  // new short frame joins the latest long frame
-    FEV_SHT_ABSENT  = 3'd4   // new short frame has no long frame
+    FEV_NONE        = 3'b000,
+    FEV_SHT_PAIR    = 3'b001,  // new short frame joins the latest long frame
+    FEV_SHT_ABSENT  = 3'b010,  // new short frame has no long frame
+    FEV_LNG_CLOSE   = 3'b100,  // latest long frame gets no more lines
+    FEV_LNG_RELEASE = 3'b101   // latest long frame released unpaired, slots freed, lines discarded
   } inu_fev_e;
 
   typedef struct packed {

@@ -93,10 +93,12 @@ module inu_stg_queue
 
   logic fev_close;
   logic fev_release;
+  logic fev_lng;  // either long-frame event, one wire of the kind
   logic end_latest;
 
   assign fev_close = (fev_i.kind == FEV_LNG_CLOSE);
   assign fev_release = (fev_i.kind == FEV_LNG_RELEASE);
+  assign fev_lng = fev_i.kind[FevLngBit];
   assign head_ctx = sfq_q[sfq_rd_q][CtxW:1];
   assign end_latest = frame_end_i && sfq_q[sfq_rd_q][0] && (head_ctx == latest_q);
 
@@ -105,8 +107,10 @@ module inu_stg_queue
   assign slot_avail_o = !used[SeqW-1];
   assign alloc_seq_o = alloc_q;
   assign drop_lines_o = !latest_valid_q || lng_q[latest_q].closed || lng_q[latest_q].released ||
-                        fev_close || fev_release || end_latest;
-  assign kill_open_o = !latest_valid_q || lng_q[latest_q].released || fev_release || end_latest;
+                        fev_lng || end_latest;
+  // Of the long-frame events, bit 0 marks the release (the kinds are listed in the package).
+  assign kill_open_o = !latest_valid_q || lng_q[latest_q].released ||
+                       (fev_lng && fev_i.kind[0]) || end_latest;
 
   // FRAME EVENTS AND RELEASES
   // A release marks only the first slot of its range in the slot table, and the free pointer
@@ -312,6 +316,10 @@ module inu_stg_queue
   `INU_ASSERT(line_read_once, !(read_start_i && read_once_q[look_seq_i[IdxW-1:0]]))
 `endif
 
+  `INU_ASSERT(fev_kind_listed, fev_i.kind inside {FEV_NONE, FEV_SHT_PAIR, FEV_SHT_ABSENT,
+                                                  FEV_LNG_CLOSE, FEV_LNG_RELEASE})
+  `INU_ASSERT(fev_lng_wire, (fev_lng == (fev_close || fev_release)) &&
+                            ((fev_lng && fev_i.kind[0]) == fev_release))
   `INU_ASSERT(alloc_of_free_slot, !(line_alloc_i && !slot_avail_o))
   `INU_ASSERT(alloc_slot_not_freeable, !(line_alloc_i && freeable_q[alloc_q[IdxW-1:0]]))
   `INU_ASSERT(read_after_write_response,
