@@ -112,7 +112,6 @@ module inu_fv_stg_queue
   logic            read_q;
   logic            reading_q;  // read started, last data not back
   logic [SeqW-1:0] done_prev_q;
-  logic [IdxW-1:0] track_q;
   logic            responded_now;
 
   assign done_step = (done_seq_i != done_prev_q);
@@ -128,10 +127,8 @@ module inu_fv_stg_queue
       read_q <= 1'b0;
       reading_q <= 1'b0;
       done_prev_q <= '0;
-      track_q <= '0;
     end else begin
       done_prev_q <= done_seq_i;
-      track_q <= track_i;
       if (alloc_t) begin
         alloc_q <= 1'b1;
         seq_q <= alloc_seq;
@@ -161,23 +158,58 @@ module inu_fv_stg_queue
   logic writer_ok;
   logic reader_ok;
   logic frames_ok;
+  logic owned;
+  logic [SeqW-1:0] alloc_lag;
 
-  // Lines are allocated only into free slots and only to a frame that takes lines, and the
-  // write-done pointer moves one line at a time and never past the lines allocated.
-  assign writer_ok = (!line_alloc_i || (slot_avail && (frame_start_i || !drop_lines))) &&
+  // Lines are allocated only into free slots, only to a frame that takes lines and only while
+  // fewer than 128 lines wait for their write responses. The write-done pointer moves one line
+  // at a time and never past the lines allocated.
+  assign alloc_lag = alloc_seq - done_seq_i;
+  assign writer_ok = (!line_alloc_i || (slot_avail && (frame_start_i || !drop_lines) &&
+                                        !alloc_lag[SeqW-1])) &&
                      (!done_step || ((done_seq_i == done_prev_q + 1'b1) &&
                                      (done_prev_q != alloc_seq)));
-  // The reader starts a line by its own rule, reads allocated lines once,
-  // and returns or skips only lines it owns.
+  // The reader starts a line by its own rule and reads allocated lines once. It reads, returns
+  // or skips the tracked line only while the line holds its slot, which no release has reached.
+  assign owned = alloc_q && !marked_q && !rel_t;
   assign reader_ok = (!read_start_i || (look_done && look_closed && !look_bad)) &&
-                     (!read_t || (alloc_q && (look_seq_i == seq_q) && !read_q)) &&
-                     (!ret_t || (reading_q && (ret_seq_i == seq_q))) &&
-                     (!skip_t || (alloc_q && !read_q && (skip_seq_i == seq_q)));
+                     (!read_t || (owned && (look_seq_i == seq_q) && !read_q)) &&
+                     (!ret_t || (owned && reading_q && (ret_seq_i == seq_q))) &&
+                     (!skip_t || (owned && !read_q && (skip_seq_i == seq_q)));
   // Frame events are of the listed kinds only, as inu_rx sends them (asserted in simulation).
   assign frames_ok = (!frame_end_i || head_valid) &&
                      (!sfq_push || (u_queue.sfq_count_q < 3'd4)) &&
                      (fev_i.kind inside {FEV_NONE, FEV_SHT_PAIR, FEV_SHT_ABSENT, FEV_LNG_CLOSE,
                                          FEV_LNG_RELEASE});
+
+  // HELPER INVARIANTS
+  // Distances are counted back from the allocation pointer, so they need no wrap handling.
+  logic [SeqW-1:0] age;  // lines allocated since the tracked line, itself included
+  logic [SeqW-1:0] used;  // slots in use
+  logic [SeqW-1:0] unanswered;  // lines without every write response
+  logic in_use;
+  logic fresh_ok;
+  logic counts_ok;
+  logic table_ok;
+  logic line_ok;
+
+  assign age = u_queue.alloc_q - seq_q;
+  assign used = u_queue.alloc_q - u_queue.free_q;
+  assign unanswered = u_queue.alloc_q - done_prev_q;
+  assign in_use = (age <= used);
+
+  // Before its first allocation the tracked slot lies ahead of every pointer.
+  assign fresh_ok = alloc_q || (!u_queue.alloc_q[SeqW-1] &&
+                                (u_queue.alloc_q[IdxW-1:0] <= track_i) &&
+                                (u_queue.free_q <= u_queue.alloc_q) &&
+                                (done_prev_q <= u_queue.alloc_q) &&
+                                !marked_q && !read_q && !reading_q && !responded_q);
+  assign counts_ok = (used <= SeqW'(RingSlots)) && (unanswered <= SeqW'(RingSlots));
+  assign table_ok = (u_queue.bad_q[track_i] == bad_q) &&
+                    (!u_queue.freeable_q[track_i] || (alloc_q && marked_q && in_use));
+  assign line_ok = !alloc_q || ((seq_q[IdxW-1:0] == track_i) && (age != '0) &&
+                                (age <= SeqW'(RingSlots)) && (marked_q || in_use) &&
+                                (responded_q == (unanswered < age)));
 
   // PROPERTIES
   logic reuse_ok;
@@ -188,10 +220,13 @@ module inu_fv_stg_queue
 
 `ifdef FORMAL
   // RESET AT THE FIRST STEP
+  // The tracked slot is sampled without reset, so the proof covers every slot from the first step.
   logic init_q = 1'b1;
+  logic [IdxW-1:0] track_q;
 
   always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
+    init_q  <= 1'b0;
+    track_q <= track_i;
   end
 
   always_comb begin
@@ -201,7 +236,7 @@ module inu_fv_stg_queue
   end
 
   // CONTRACT
-  track_fixed : assume property (@(posedge clk_i) !rst_ni || init_q || (track_i == track_q));
+  track_fixed : assume property (@(posedge clk_i) init_q || (track_i == track_q));
   writer_legal : assume property (@(posedge clk_i) !rst_ni || writer_ok);
   reader_legal : assume property (@(posedge clk_i) !rst_ni || reader_ok);
   frames_legal : assume property (@(posedge clk_i) !rst_ni || frames_ok);
@@ -209,6 +244,10 @@ module inu_fv_stg_queue
   // PROPERTIES
   slot_reuse : assert property (@(posedge clk_i) !rst_ni || reuse_ok);
   read_after_response : assert property (@(posedge clk_i) !rst_ni || read_ok);
+  slot_fresh : assert property (@(posedge clk_i) !rst_ni || fresh_ok);
+  slot_counts : assert property (@(posedge clk_i) !rst_ni || counts_ok);
+  slot_table : assert property (@(posedge clk_i) !rst_ni || table_ok);
+  slot_line : assert property (@(posedge clk_i) !rst_ni || line_ok);
   release_seen : cover property (@(posedge clk_i) rst_ni && rel_t && alloc_q);
   read_seen : cover property (@(posedge clk_i) rst_ni && read_t);
 `else
@@ -223,6 +262,10 @@ module inu_fv_stg_queue
       alloc_t && alloc_q |-> marked_q);
   read_after_response : assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_t |-> responded_now && !bad_q);
+  slot_fresh : assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_ok);
+  slot_counts : assert property (@(posedge clk_i) disable iff (!rst_ni) counts_ok);
+  slot_table : assert property (@(posedge clk_i) disable iff (!rst_ni) table_ok);
+  slot_line : assert property (@(posedge clk_i) disable iff (!rst_ni) line_ok);
   release_seen : cover property (@(posedge clk_i) disable iff (!rst_ni) rel_t && alloc_q);
   read_seen : cover property (@(posedge clk_i) disable iff (!rst_ni) read_t);
 `endif
