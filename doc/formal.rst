@@ -31,12 +31,14 @@ Results
      - A read request waits at most 4 cycles while fewer than 16 reads are outstanding and no ring write is urgent (a ring burst waits for its W data, or the ring asks with less than a burst of room). A write request waits at most 90 cycles. A wait restarts when the other stream wins on strictly smaller slack, and a write wait also when an urgent ring write wins, both of which the arbitration allows without bound. Every property of the row above holds here too.
      - unbounded
      - smtbmc yices, k-induction at depth 6
-   * - ``inu_stg_queue``, 128 slots (its only size)
+   * - ``inu_stg_queue``, 128 slots (its only size), any one slot
      - A slot is read only after the write response of its last burst and only while not marked bad. A slot is allocated again only after it was read back, skipped or released.
-     - bounded, depth 40
-     - abc bmc3
+     - unbounded
+     - smtbmc bitwuzla, k-induction at depth 2
 
 Cover tasks show that the proofs are not vacuous: a tracked word leaving a full FIFO, all three contexts busy, 16 reads outstanding, five write bursts between AW and the last W beat, a read that waits 2 cycles, a reference write that waits longer than a burst, and a read and a release of the tracked ring slot. The ``inu_mem`` covers run both with a free and with an always-ready memory, except the five bursts, which need a W stall.
+
+Reuse of the tracked ring slot is not among the covers. It takes 129 allocations, and a cover run of ``smtbmc yices`` had reached step 67 of about 130 after four and a half minutes when we stopped it. The Verilator testbench of the queue reuses the tracked slot tens of times per seed under the same contract.
 
 The ``inu_mem`` payload is narrowed in the harness to two address bits, seven slack bits and two data bits, because every bit of a payload takes the same path. Seven slack bits cover both sides of the ring urgency threshold.
 
@@ -78,12 +80,45 @@ The unbounded proofs add no assumption. The harness assumes, as before, the inte
 
 The count of owed write responses stays at 15 once it gets there, so from then on the harness allows B in any cycle. The earlier bounded proofs never reached 16 unanswered bursts, and a count that wrapped at 16 would have held B back. The master keeps no state for B, so this widens what is proved.
 
+Helper invariants of ``inu_stg_queue``
+--------------------------------------
+
+The queue harness follows one slot, chosen freely at the first step and then held. Its model keeps the sequence number of the slot's current line, whether that line has been marked (read back, skipped or released), whether all its write responses are in, its bad bit, and whether a read of it has started. Neither property is inductive on this model alone. An induction step can start with the slot's freeable bit left over from an earlier line, or with the write-done pointer a whole sequence away from the line, and neither state is reachable. The harness therefore asserts four helpers that tie the model to the queue's pointers and slot table. Every distance in them is counted back from the allocation pointer (the age of the tracked line, the slots in use, the lines still waiting for write responses), so no comparison depends on where the 8-bit sequence wraps. As with ``inu_mem``, they are proved with the properties, never assumed, and the Verilator testbench checks them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Helper
+     - States
+   * - ``slot_fresh``
+     - Until the tracked slot is first allocated, the allocation pointer has not wrapped or passed the slot, the free and write-done pointers are not ahead of it, and the model holds no mark, read or response.
+   * - ``slot_counts``
+     - At most 128 slots are in use and at most 128 lines wait for write responses.
+   * - ``slot_table``
+     - The queue's bad bit of the tracked slot equals the model's. Its freeable bit is set only while the line is in use and already marked.
+   * - ``slot_line``
+     - Once allocated, the tracked line's sequence number names the slot and lies 1 to 128 lines behind the allocation pointer. A line that is not marked is in use. The model's response flag is set exactly when the write-done pointer has passed the line.
+
+Both properties follow from the helpers in one step. A new allocation of the tracked slot comes exactly 128 lines after its last line, and the writer allocates only while fewer than 128 slots are in use, so that line has left use. It can have left only through a release, which marks it, or over its freeable bit, which only a read-back or a skip sets. A read of the tracked line needs the queue's answered flag (the write-done pointer 1 to 128 lines past the line), which matches the model's response flag while at most 128 lines wait, and the queue's bad bit clear, which equals the model's.
+
+The sample of the tracked slot is taken without reset, so every slot is covered from the first step. The harness of the bounded proof reset the sample, which held the tracked slot at 0. A cover run on that harness reached no other slot.
+
+The harness assumes this contract of the queue's neighbours. The second and fifth terms were added for the unbounded proof. Without either of them the properties fail after more than 128 allocations.
+
+- A line takes a slot only while ``slot_avail_o`` is high and the latest long frame takes lines, or the line opens a frame. ``inu_stg_wr`` holds a start-of-line beat until ``slot_avail_i`` is high, and discards the start-of-line beat of a frame that takes no more lines.
+- A line takes a slot only while fewer than 128 lines wait for their write responses. ``inu_stg_wr`` holds at most 24 such lines, because each has its entry in the line-order FIFO (4 entries) or its last burst in the burst buffer (4 bursts) or among the response tags (16). Without the bound the write-done pointer could fall a whole sequence behind, and the queue would take an unanswered line as answered.
+- The write-done pointer moves one line at a time and never past the allocation pointer. The writer sets it past the line whose last burst is answered, responses come back in order, and every line has exactly one last burst.
+- The reader starts a line only when the queue reports it closed, answered and not bad, as the decide state of ``inu_stg_rd`` does. It reads the tracked line at most once per allocation, returns it only while its read is in progress, and skips it only if it was not read.
+- The reader reads, skips or returns the tracked line only while the line holds its slot and no release has reached it. ``inu_stg_rd`` walks only the lines of the head frame, which is paired, and a paired frame is released only at its end at the join: the queue releases the latest frame at a new long start of frame only when it is unpaired, and ``inu_rx`` sends a release event only for an unpaired frame. At the frame end the reader stops deciding lines, and the release starts at ``frame_end_line_o``, which lies past every line with a read burst in flight. The reader's assertion ``cut_frees_no_slot_in_flight`` checks this in simulation. Without this term a skip or a return after the release would leave the freeable bit set for the slot's next line.
+- A frame ends at the join only while the short-frame queue has a head, and a short frame is queued only while the queue has room.
+- A frame event has one of the five kinds of the package, which are all that ``inu_rx`` sends. The queue asserts it in simulation.
+
 Engines
 -------
 
 The ``inu_mem`` proofs close by k-induction on ``smtbmc yices`` in 3 s (safety) and 3 s (always-ready run) on one core, and the two cover tasks take 6 s and 4 s. Induction already succeeds at depth 2 and 3, and the tasks run at 4 and 6 for margin. They replace bounded proofs at depths 24 and 20, which took 55 s and 13 s on ``abc bmc3`` on the same core. ``abc pdr`` does not converge on this harness. Without the helpers it proved every property except ``w_pop_granted`` within 15 minutes (``w_order`` took 8), and with them a one-minute run had not proved the helpers.
 
-The bounded proof of ``inu_stg_queue`` runs on ``abc bmc3``, which checks the same number of steps as ``smtbmc`` at the same depth and was the fastest engine on every bounded proof. We timed the engines that sby offers on one core each. The cover tasks stay on ``smtbmc yices``, which also gives their traces, and take a few seconds.
+The ``inu_stg_queue`` proof closes by k-induction on ``smtbmc bitwuzla`` in 14 to 17 s, and its cover task takes 3 s on ``smtbmc yices``, which also gives the traces. Depth 2 is the least at which induction succeeds. We timed the engines on the same harness, one at a time on a shared machine:
 
 .. list-table::
    :header-rows: 1
@@ -92,19 +127,19 @@ The bounded proof of ``inu_stg_queue`` runs on ``abc bmc3``, which checks the sa
      - smtbmc yices
      - smtbmc bitwuzla
      - smtbmc boolector
-     - abc bmc3
-   * - ``inu_stg_queue``, depth 40
-     - 58 s
-     - 146 s (earlier revision)
-     - no result after 5 minutes (earlier revision)
-     - 15 s
+     - abc pdr
+   * - ``inu_stg_queue``, k-induction at depth 2
+     - 100 s
+     - 17 s
+     - 147 s
+     - no result after 400 s
 
-The bitwuzla and boolector runs of ``inu_stg_queue`` were made before its last RTL change, on which yices took 73 s and ``abc bmc3`` 7 s. After the release marks replaced the release walk in the queue, ``abc bmc3`` took 31 s at depth 40 in two parallel jobs on a shared machine, and the other engines were not run again. ``abc pdr`` runs only the unbounded FIFO and context proofs.
+The bounded proof at depth 40 on ``abc bmc3`` is no longer run. The induction covers it, and with the tracked slot free it took 67 s. ``abc pdr`` runs only the unbounded FIFO and context proofs.
 
 Planted faults
 --------------
 
-Each fault below was applied to a copy of ``inu_mem.sv`` and run against the two proof tasks, outside ``make formal``. An induction failure leaves the proof undecided (UNKNOWN), which ``make formal`` counts as a failure, and names the first helper or property that breaks. To see a trace from reset, the same copy was also checked with ``abc bmc3`` to depth 24 (8 where the proof already failed at step 3, 30 for the never-falling read count) on a harness with the helpers removed, so that the trace shows a stated property failing.
+Each fault of the first table was applied to a copy of ``inu_mem.sv`` and run against the two proof tasks, outside ``make formal``. An induction failure leaves the proof undecided (UNKNOWN), which ``make formal`` counts as a failure, and names the first helper or property that breaks. To see a trace from reset, the same copy was also checked with ``abc bmc3`` to depth 24 (8 where the proof already failed at step 3, 30 for the never-falling read count) on a harness with the helpers removed, so that the trace shows a stated property failing.
 
 .. list-table::
    :header-rows: 1
@@ -154,14 +189,41 @@ Each fault below was applied to a copy of ``inu_mem.sv`` and run against the two
      - UNKNOWN, ``model_wait``
      - not reached, because a write wait past 90 cycles needs a trace of about 100 steps, and ``abc bmc3`` had reached step 37 when it was stopped after 9 minutes
 
+Each fault below was applied to a copy of ``inu_stg_queue.sv`` and run against the queue's proof task, outside ``make formal``. Every one leaves the proof undecided (UNKNOWN) and names the helper or property in the table. A trace from reset was made only for the last fault. The others need 128 allocations or more (the kept freeable bit needs two reuses of the slot), and ``abc bmc3`` on the harness without helpers had reached step 38 after three minutes on the full-ring fault when we stopped it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (old text, new text)
+     - Proof
+     - Stated property from reset
+   * - full ring takes a line: ``!used[SeqW-1]`` to ``(used <= SeqW'(Slots))``
+     - UNKNOWN, ``slot_reuse``
+     - not run
+   * - free pointer passes the allocation pointer: ``&& (used != '0)`` dropped from ``advance``
+     - UNKNOWN, ``slot_counts``
+     - not run
+   * - freeable bit kept when the free pointer passes: ``freeable_q[free_idx] <= 1'b0`` removed
+     - UNKNOWN, ``slot_table``
+     - not run
+   * - return marks the wrong slot: ``freeable_q[ret_seq_i[IdxW-1:0]]`` to ``freeable_q[skip_seq_i[IdxW-1:0]]``
+     - UNKNOWN, ``slot_table``
+     - not run
+   * - answered window of 129 lines: ``(done_dist - 1'b1) < SeqW'(Slots)`` to ``<=``
+     - UNKNOWN, ``read_after_response``
+     - not run
+   * - bad line not marked: ``bad_q[line_bad_seq_i[IdxW-1:0]] <= 1'b1`` removed
+     - UNKNOWN, ``slot_table``
+     - ``read_after_response`` fails at step 3
+
 What is left out
 ----------------
 
-- The ``inu_stg_queue`` proof is bounded. Unbounded runs with abc pdr did not converge within ten minutes, and the harness does not yet carry the helper invariants that k-induction would need.
-- Slot reuse in ``inu_stg_queue`` needs 129 allocations, far beyond depth 40, so within the bound it holds only vacuously. It is checked in the Verilator testbench, which reuses the tracked slot tens of times per seed.
+- No cover task reaches reuse of the tracked ring slot (see Results). The Verilator testbench of the queue reaches it.
 - The ``inu_mem`` wait bounds are proved with AXI always ready only. With a slow memory a wait has no bound, since the master cannot issue what the memory does not take.
 - Reads can wait without bound while the ring write stays urgent. This is the arbitration's intent, so the read wait bound excuses it rather than proving it away.
 - That each ring slot is read at most once per write belongs to the ring reader (``inu_stg_rd``), which is not in the harness. The queue harness assumes it.
+- The writer's limit of 24 lines waiting for write responses, against the 128 that the queue contract allows, follows from its buffer sizes and is not proved, because ``inu_stg_wr`` is not in the harness either.
 - The queue harness does not model the join. Frame ends and frame events are free, limited only to a valid head, a short-frame queue with room and the five listed event kinds, which are all that ``inu_rx`` sends.
 - Settings copies of the contexts are not proved.
-- A ring slot counts as released when the free pointer passes it inside a released range, which the harness takes from the queue's own logic, so the proof does not check which slots a release covers. The ring reader pipeline model (``make model``) and the ``release_reuse`` case of the ``inu_stg`` unit testbench check that. The writer contract of the harness lets a line go only to a long frame that takes lines, as the ring writer does.
+- A ring slot counts as released when the free pointer passes it inside a released range, which the harness takes from the queue's own logic, so the proof does not check which slots a release covers. The reader contract refers to the same release, so a queue that released a line while the reader still owned it would pass the proof. The ring reader pipeline model (``make model``) and the ``release_reuse`` case of the ``inu_stg`` unit testbench check that. The writer contract of the harness lets a line go only to a long frame that takes lines, as the ring writer does.
