@@ -83,7 +83,7 @@ The count of owed write responses stays at 15 once it gets there, so from then o
 Helper invariants of ``inu_stg_queue``
 --------------------------------------
 
-The queue harness follows one slot, chosen freely at the first step and then held. Its model keeps the sequence number of the slot's current line, whether that line has been marked (read back, skipped or released), whether all its write responses are in, its bad bit, and whether a read of it has started. Neither property is inductive on this model alone. An induction step can start with the slot's freeable bit left over from an earlier line, or with the write-done pointer a whole sequence away from the line, and neither state is reachable. The harness therefore asserts four helpers that tie the model to the queue's pointers and slot table. Every distance in them is counted back from the allocation pointer (the age of the tracked line, the slots in use, the lines still waiting for write responses), so no comparison depends on where the 8-bit sequence wraps. As with ``inu_mem``, they are proved with the properties, never assumed, and the Verilator testbench checks them.
+The queue harness follows one slot, chosen freely at the first step and then held. Its model keeps the sequence number of the slot's current line, whether that line has been marked (read back, skipped or released), whether all its write responses are in, its bad bit, and whether a read of it has started. The properties are not inductive on this model alone (without helpers, induction fails at ``read_after_response``). An induction step can start with the slot's freeable bit left over from an earlier line, or with the write-done pointer a whole sequence away from the line, and neither state is reachable. The harness therefore asserts four helpers that tie the model to the queue's pointers and slot table. Every distance in them is counted back from the allocation pointer (the age of the tracked line, the slots in use, the lines still waiting for write responses), so no comparison depends on where the 8-bit sequence wraps. As with ``inu_mem``, they are proved with the properties, never assumed, and the Verilator testbench checks them.
 
 .. list-table::
    :header-rows: 1
@@ -103,7 +103,7 @@ Both properties follow from the helpers in one step. A new allocation of the tra
 
 The sample of the tracked slot is taken without reset, so every slot is covered from the first step. The harness of the bounded proof reset the sample, which held the tracked slot at 0. A cover run on that harness reached no other slot.
 
-The harness assumes this contract of the queue's neighbours. The second and fifth terms were added for the unbounded proof. Without either of them the properties fail after more than 128 allocations.
+The harness assumes this contract of the queue's neighbours. The second and fifth terms were added for the unbounded proof. Each closes a way for a property to fail that needs more than 128 allocations, which the bounded proof never reached. Those failures were worked out by hand and not run.
 
 - A line takes a slot only while ``slot_avail_o`` is high and the latest long frame takes lines, or the line opens a frame. ``inu_stg_wr`` holds a start-of-line beat until ``slot_avail_i`` is high, and discards the start-of-line beat of a frame that takes no more lines.
 - A line takes a slot only while fewer than 128 lines wait for their write responses. ``inu_stg_wr`` holds at most 24 such lines, because each has its entry in the line-order FIFO (4 entries) or its last burst in the burst buffer (4 bursts) or among the response tags (16). Without the bound the write-done pointer could fall a whole sequence behind, and the queue would take an unanswered line as answered.
@@ -129,10 +129,10 @@ The ``inu_stg_queue`` proof closes by k-induction on ``smtbmc bitwuzla`` in 14 t
      - smtbmc boolector
      - abc pdr
    * - ``inu_stg_queue``, k-induction at depth 2
-     - 100 s
-     - 17 s
-     - 147 s
-     - no result after 400 s
+     - 61 s
+     - 16 s
+     - 164 s
+     - no result after 420 s
 
 The bounded proof at depth 40 on ``abc bmc3`` is no longer run. The induction covers it, and with the tracked slot free it took 67 s. ``abc pdr`` runs only the unbounded FIFO and context proofs.
 
@@ -189,7 +189,7 @@ Each fault of the first table was applied to a copy of ``inu_mem.sv`` and run ag
      - UNKNOWN, ``model_wait``
      - not reached, because a write wait past 90 cycles needs a trace of about 100 steps, and ``abc bmc3`` had reached step 37 when it was stopped after 9 minutes
 
-Each fault below was applied to a copy of ``inu_stg_queue.sv`` and run against the queue's proof task, outside ``make formal``. Every one leaves the proof undecided (UNKNOWN) and names the helper or property in the table. A trace from reset was made only for the last fault. The others need 128 allocations or more (the kept freeable bit needs two reuses of the slot), and ``abc bmc3`` on the harness without helpers had reached step 38 after three minutes on the full-ring fault when we stopped it.
+Each fault below was applied to a copy of ``inu_stg_queue.sv`` and run against the queue's proof task, outside ``make formal``. Every one leaves the proof undecided (UNKNOWN) and names the helper or property in the table. A trace from reset was made only for the last fault. The others need 128 allocations or more (the kept freeable bit needs two reuses of the slot), and ``abc bmc3`` on the harness without helpers had reached step 38 of about 130 on the full-ring fault when we stopped it after two and a half minutes.
 
 .. list-table::
    :header-rows: 1

@@ -223,9 +223,9 @@ Verification
      - met
    * - The ring's read never overtakes its write, and each line is read once.
      - Interface: Requests that meet
-     - The memory model fails a read ahead of the write response of its burst, and a second ring read without a new write, in every case. Assertions ``read_after_write_response`` and ``line_read_once`` of ``inu_stg_queue``. ``make formal`` (``inu_stg_queue``, read after write response only, bounded at depth 40). ``make model``.
+     - The memory model fails a read ahead of the write response of its burst, and a second ring read without a new write, in every case. Assertions ``read_after_write_response`` and ``line_read_once`` of ``inu_stg_queue``. ``make formal`` (``inu_stg_queue``, read after write response and slot reuse, unbounded). ``make model``.
      -
-     - met. Read once is checked by assertions, the memory model and ``make model``, not by the bounded proof, whose harness assumes it
+     - met. Read once is checked by assertions, the memory model and ``make model``, not by the queue proof, whose harness assumes it
    * - Shadowed registers change only at start of frame.
      - Interface: Configuration and shadowing
      - ``unit/csr`` (the committed set and the contexts change only at an allocation), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact). Assertions ``committed_only_at_commit`` and ``commit_takes_pending`` of ``inu_csr_cfg``, ``commit_at_start_of_frame``, ``apply_taken_at_start_of_frame``, ``ctx_only_at_grant`` and ``ctx_stable_while_held`` of ``inu_csr``, on in every case.
@@ -287,8 +287,8 @@ Sign-off
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification
      - ``make formal``.
-     - unbounded for ``inu_fifo``, ``inu_csr_ctx`` and ``inu_mem``, depth 40 for ``inu_stg_queue``
-     - met, with the bounds of the formal note
+     - unbounded for ``inu_fifo``, ``inu_csr_ctx``, ``inu_mem`` and ``inu_stg_queue``
+     - met, with the limits of the formal note
    * - 30 one-line mutants, each killed or proved equivalent, at most two waived.
      - Mutants
      - ``make mutants``.

@@ -244,10 +244,14 @@ module inu_fv_stg_queue
   // PROPERTIES
   slot_reuse : assert property (@(posedge clk_i) !rst_ni || reuse_ok);
   read_after_response : assert property (@(posedge clk_i) !rst_ni || read_ok);
+
+  // HELPERS
   slot_fresh : assert property (@(posedge clk_i) !rst_ni || fresh_ok);
   slot_counts : assert property (@(posedge clk_i) !rst_ni || counts_ok);
   slot_table : assert property (@(posedge clk_i) !rst_ni || table_ok);
   slot_line : assert property (@(posedge clk_i) !rst_ni || line_ok);
+
+  // COVERS
   release_seen : cover property (@(posedge clk_i) rst_ni && rel_t && alloc_q);
   read_seen : cover property (@(posedge clk_i) rst_ni && read_t);
 `else
@@ -262,10 +266,14 @@ module inu_fv_stg_queue
       alloc_t && alloc_q |-> marked_q);
   read_after_response : assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_t |-> responded_now && !bad_q);
+
+  // HELPERS
   slot_fresh : assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_ok);
   slot_counts : assert property (@(posedge clk_i) disable iff (!rst_ni) counts_ok);
   slot_table : assert property (@(posedge clk_i) disable iff (!rst_ni) table_ok);
   slot_line : assert property (@(posedge clk_i) disable iff (!rst_ni) line_ok);
+
+  // COVERS
   release_seen : cover property (@(posedge clk_i) disable iff (!rst_ni) rel_t && alloc_q);
   read_seen : cover property (@(posedge clk_i) disable iff (!rst_ni) read_t);
 `endif
