@@ -16,7 +16,7 @@ The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` an
 
 - ``inu_rx``, ``inu_stg``, ``inu_mrg``, ``inu_tnr``, ``inu_snr``, ``inu_stat`` and ``inu_csr`` have no finished layout. Every one of them was placed and got its clock tree with no setup violation. After global routing ``inu_rx`` (+2.8 ps), ``inu_stat`` (+39.6 ps), ``inu_mrg`` (+315.9 ps) and ``inu_csr`` (+1.2 ps) met setup at WC with hold clear, but none finished detailed routing within the session: detailed routing takes 5 to 9 GB and most of an hour per iteration on these units, so several at once exhaust 24 GB (the kernel stopped ``inu_mrg``, and ``inu_csr``, ``inu_stg``, ``inu_tnr`` and ``inu_snr`` were stopped to let ``inu_rx`` and ``inu_stat`` go on). A full disk had also stopped every run once, and each was resumed from its last finished step. ``inu_snr`` (94,819 cells) and ``inu_tnr`` (81,833 cells) take most of a session each, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage. The units should be routed one or two at a time.
 - Every unit as its own top carries the three frame contexts on its ports (about 6,000 pins), and most inputs go straight into a register at the 20 ps minimum port delay. Hold repair therefore inserts thousands of buffers (13,244 in ``inu_csr``, 12,957 in ``inu_tnr``), and it stopped ``inu_mem`` and ``inu_stat`` at the flow's default limit of 20% of the cells, before ``syn/platform.tcl`` raised it to 60%.
-- ``inu_stg`` has a combinational path from the frame-event input ``fev_i`` to the ready output ``lng_ready_o``. With 880 ps of the period budgeted outside the unit on each side, 412 ps are left inside it, and the path misses by 9.0 ps at WC after global routing. In the whole top (``make synth``) the path runs between registers of ``inu_rx`` and meets timing, so only the unit-level budget is missed. A register on the path would close it in the RTL, and none has been added.
+- ``inu_stg`` has a combinational path from the frame-event input ``fev_i`` to the ready output ``lng_ready_o``, which must answer a long beat in its own cycle. With 880 ps of the period budgeted outside the unit on each side, 412 ps are left inside it, and in the second layout attempt the path missed by 9.0 ps at WC after global routing. The two long-frame event kinds now share one bit of the kind, so the path no longer decodes it, and timing of ``inu_stg`` alone after synthesis gained 77 ps on that path (120.9 to 197.6 ps, OpenSTA on the unit's netlist, outside any make target). The third attempt runs on that RTL (see the README).
 - ``inu_tnr`` misses hold at the write-data pins of a register-file macro, which its write registers drive through short wires (-35.1 ps against the 10 ps margin at the end of clock-tree synthesis, with hold buffers limited to 20% of the cells). The same kind of path in ``inu_stat`` closed once the limit was raised to 60%, and ``inu_tnr`` has not been run again.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). From an unknown start, output beat 4 of the first frame has unknown pixel bits, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The unknown start is covered only by the reset check of the control outputs.
 - The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the 313,000-cell netlist.
@@ -33,7 +33,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
-- The proof of the ring queue is bounded (depth 40). Slot reuse needs 129 allocations, which is beyond the bound, so it is checked only in simulation, and that each ring line is read once is checked by assertions and the memory model, not proved.
+- The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx``, not proved. Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
 - While a ring burst waits for its write data, ``inu_mem`` issues no new read. A memory too slow for the input rate can therefore hold reads back for as long as it stays slow. Reads then wait, and the short FIFO absorbs the delay.
 
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.
@@ -42,6 +42,10 @@ Weaknesses
 - The bandwidth runs are two frames of 24 lines each, and the reference read stream runs only in the second frame. No full-height or longer multi-frame run has been done.
 - Build parameters are tested at the ends of their ranges and at the default, not in between.
 - The rule that every line buffer holds companded values is met in this reading: the short FIFO holds the sensor's own codes before linearization, the spatial filter's rows hold 12-bit companded codes, and the merge's ghost rows hold an 8-bit metric, which is smaller than a code. No test checks it beyond the storage widths that ``make synth`` reports.
-- The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (``doc/model_check.rst``).
+- The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (model check note, What the models leave out).
 - The DRAM layout checker compares only addresses in ``stall_overflow``, ``stall_mem_overflow`` and ``sfifo_peak_full``, because the reference model does not follow which lines an overflow drops. It matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in the ``inu_csr`` unit testbench, because the short FIFO level is not visible at the ports. Arbitration by least slack has no simulation check, because the ports show only the granted request, and only the ``inu_mem`` proof covers it.
+- Clearing ``ENABLE`` in the middle of a frame is not run, because the case generator clears it only before a long start of frame.
+- The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
+- Two rules that the model checks decide are written only in the model check note: reference reads start at the frame's start of frame at the temporal filter, and a buffer's write-response count restarts at the start of the frame that writes it.
+- The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.

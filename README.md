@@ -39,7 +39,7 @@ Inuvik-ISP is a raw-domain HDR merge and denoise engine for 3840-pixel staggered
 
 ## Build and test
 
-The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make elab` and `make test`, then `make coverage`, `make formal` and `make mutants`, and ends with one line `N passed, N failed`. These need Verilator 5 (the suite runs on 5.052), slang, Yosys with `read_slang`, SymbiYosys with the Yices solver, eqy, Python 3 with NumPy and a C++ compiler. Where they are missing, `.ci/run` installs Verilator, Yosys and ccache from Debian and NumPy from PyPI (ccache only saves build time). Debian's Yosys has no `read_slang`, and `.ci/run` installs no slang, SymbiYosys, Yices or eqy, so a machine without them fails with the missing tool named. The targets outside CI need the OpenROAD flow named by `FLOW_HOME` (`make synth`, `make pnr`), Icarus Verilog 13 (`make gls`) and Rumur (`make model`).
+The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make elab` and `make test`, then `make coverage`, `make formal` and `make mutants`, and ends with one line `N passed, N failed`. These need Verilator 5 (the suite runs on 5.052), slang, Yosys with `read_slang`, SymbiYosys with the Yices and Bitwuzla solvers, eqy, Python 3 with NumPy and a C++ compiler. Where they are missing, `.ci/run` installs Verilator, Yosys and ccache from Debian and NumPy from PyPI (ccache only saves build time). Debian's Yosys has no `read_slang`, and `.ci/run` installs no slang, SymbiYosys, Yices, Bitwuzla or eqy, so a machine without them fails with the missing tool named. The targets outside CI need the OpenROAD flow named by `FLOW_HOME` (`make synth`, `make pnr`), Icarus Verilog 13 (`make gls`) and Rumur (`make model`).
 
 | Target | What it does |
 | --- | --- |
