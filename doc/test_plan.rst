@@ -32,11 +32,14 @@ Features and cases
      - ``ratio_1``, ``ratio_16``, ``clip_both``, ``ghost_rect``, ``accuracy``
      - ``both_clipped``, ``ghost_weight_max``
    * - Temporal filter: blend, offsets, bypass rules, compander change
-     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``, ``tnr_odd_height`` (an odd ``HEIGHT`` of 11 with ``DY`` of 2 and 62, so that the row clamp lands on both parities below the last row)
+     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``, ``tnr_odd_height`` (an odd ``HEIGHT`` of 11 with ``DY`` of 2 and 62, so that the row clamp lands on both parities below the last row), ``ghost_odd_height`` (13 rows, ``DY`` of -4 and 4, all three filters on)
      - ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``, ``tnr_offset_outside``
    * - Spatial filter and its flush
-     - ``snr_edges``, ``snr_noise``, ``cut_frame``, ``cut_3840``
+     - ``snr_edges``, ``snr_noise``, ``snr_odd_height`` (11 and 9 rows), ``cut_frame``, ``cut_3840``
      - ``snr_flush_cut``
+   * - Output stalls: ``m_axis_tready_i`` high in 60% of the cycles, chosen at random, with all three filters on
+     - ``out_ready_60``
+     -
    * - Statistics, publish and lock
      - ``stats_b2b``, ``stats_lock``
      - ``stat_lock_overrun``

@@ -122,7 +122,7 @@ module inu_tnr_rd
     if (v_row < 0) begin
       ry_next = RowW'(v_row[0]);
     end else if (v_row > h_last) begin
-      ry_next = height_i - RowW'(2) + RowW'(v_row[0]);
+      ry_next = h_last[RowW-1:0] - RowW'(v_row[0] ^ h_last[0]);
     end else begin
       ry_next = v_row[RowW-1:0];
     end
