@@ -45,11 +45,12 @@ endif
 # Hold is repaired before detailed routing on estimated wires; the margin keeps the routed
 # result clear of the small residue that real wires bring at the fast corner.
 export HOLD_SLACK_MARGIN = 10
-# The flow stops hold repair when new buffers reach 20% of the cells. A unit as its own top has
-# thousands of input ports at the 20 ps minimum port delay, most of them straight into a
-# register, so syn/platform.tcl raises that limit.
+# The flow stops hold repair when new buffers reach 20% of the cells or after 10,000 passes. A
+# unit as its own top has thousands of input ports at the 20 ps minimum port delay, most of them
+# straight into a register, so syn/platform.tcl raises both limits.
 override export PLATFORM_TCL = $(REPO_ROOT)/syn/platform.tcl
 export HOLD_BUFFER_PERCENT = 60
+export HOLD_MAX_PASSES = 40000
 export PLACE_DENSITY = 0.55
 # A unit as its own top carries every frame context on its ports (about 6,000 pins on inu_stat),
 # so pins sit one track apart to fit the perimeter of a die sized by its cells.
