@@ -297,24 +297,60 @@ module inu_stg_queue
   endfunction
 
 `ifndef SYNTHESIS
-  // One bit a slot records a read of its line since the slot was taken.
+  // One bit a slot records a read of its line since the slot was taken, and one that the line
+  // was returned, skipped or passed by the free pointer as released.
   logic [Slots-1:0] read_once_q;
+  logic [Slots-1:0] marked_q;
+  logic release_pass;
+
+  assign release_pass = advance && in_tail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_once_q <= '0;
+      marked_q <= '0;
     end else begin
       if (line_alloc_i) begin
         read_once_q[alloc_q[IdxW-1:0]] <= 1'b0;
+        marked_q[alloc_q[IdxW-1:0]] <= 1'b0;
       end
       if (read_start_i) begin
         read_once_q[look_seq_i[IdxW-1:0]] <= 1'b1;
       end
+      if (skip_i) begin
+        marked_q[skip_seq_i[IdxW-1:0]] <= 1'b1;
+      end
+      if (ret_i) begin
+        marked_q[ret_seq_i[IdxW-1:0]] <= 1'b1;
+      end
+      if (release_pass) begin
+        marked_q[free_idx] <= 1'b1;
+      end
     end
   end
 
+  // A line holds its slot from its allocation until it is marked.
+  function automatic logic held(input logic [SeqW-1:0] seq);
+    return in_use(seq, free_q, used) && !marked_q[seq[IdxW-1:0]] &&
+        !(release_pass && (free_idx == seq[IdxW-1:0]));
+  endfunction
+
   `INU_ASSERT(line_read_once, !(read_start_i && read_once_q[look_seq_i[IdxW-1:0]]))
+
+  // reader contract of the ring-queue proof
+  `INU_ASSERT(read_of_held_line, !(read_start_i && !held(look_seq_i)))
+  `INU_ASSERT(skip_of_unread_line, !(skip_i && !(held(skip_seq_i) &&
+                                                 !read_once_q[skip_seq_i[IdxW-1:0]])))
+  `INU_ASSERT(return_of_line_in_read, !(ret_i && !(held(ret_seq_i) &&
+                                                   read_once_q[ret_seq_i[IdxW-1:0]])))
 `endif
+
+  // writer contract of the ring-queue proof
+  `INU_ASSERT(alloc_within_response_window,
+              !(line_alloc_i && (SeqW'(alloc_q - done_seq_i) >= SeqW'(Slots))))
+  `INU_ASSERT(done_one_line_a_step,
+              $stable(done_seq_i) || ((done_seq_i == SeqW'($past(done_seq_i) + 1'b1)) &&
+                                      ($past(done_seq_i) != alloc_q)))
 
   `INU_ASSERT(fev_kind_listed, fev_i.kind inside {FEV_NONE, FEV_SHT_PAIR, FEV_SHT_ABSENT,
                                                   FEV_LNG_CLOSE, FEV_LNG_RELEASE})
