@@ -109,9 +109,31 @@ The harness assumes this contract of the queue's neighbours. The second and fift
 - A line takes a slot only while fewer than 128 lines wait for their write responses. ``inu_stg_wr`` holds at most 24 such lines, because each has its entry in the line-order FIFO (4 entries) or its last burst in the burst buffer (4 bursts) or among the response tags (16). Without the bound the write-done pointer could fall a whole sequence behind, and the queue would take an unanswered line as answered.
 - The write-done pointer moves one line at a time and never past the allocation pointer. The writer sets it past the line whose last burst is answered, responses come back in order, and every line has exactly one last burst.
 - The reader starts a line only when the queue reports it closed, answered and not bad, as the decide state of ``inu_stg_rd`` does. It reads the tracked line at most once per allocation, returns it only while its read is in progress, and skips it only if it was not read.
-- The reader reads, skips or returns the tracked line only while the line holds its slot and no release has reached it. ``inu_stg_rd`` walks only the lines of the head frame, which is paired, and a paired frame is released only at its end at the join: the queue releases the latest frame at a new long start of frame only when it is unpaired, and ``inu_rx`` sends a release event only for an unpaired frame. At the frame end the reader stops deciding lines, and the release starts at ``frame_end_line_o``, which lies past every line with a read burst in flight. The reader's assertion ``cut_frees_no_slot_in_flight`` checks this in simulation. Without this term a skip or a return after the release would leave the freeable bit set for the slot's next line.
+- The reader reads, skips or returns the tracked line only while the line holds its slot and no release has reached it. ``inu_stg_rd`` walks only the lines of the head frame, which is paired, and a paired frame is released only at its end at the join: the queue releases the latest frame at a new long start of frame only when it is unpaired, and ``inu_rx`` sends a release event only for an unpaired frame. At the frame end the reader stops deciding lines, and the release starts at ``frame_end_line_o``, which lies past every line with a read burst in flight. Without this term a skip or a return after the release would leave the freeable bit set for the slot's next line.
 - A frame ends at the join only while the short-frame queue has a head, and a short frame is queued only while the queue has room.
-- A frame event has one of the five kinds of the package, which are all that ``inu_rx`` sends. The queue asserts it in simulation.
+- A frame event has one of the five kinds of the package, which are all that ``inu_rx`` sends.
+
+Every term is asserted in simulation with the neighbours that really drive the queue, so the ``inu_stg`` unit testbench and every top-level case check the contract. The queue's assertions cover every slot at once, not only a tracked one. They compile away under ``SYNTHESIS``, which the proof also defines, so neither the netlist nor the proof sees them. For the reader terms the queue keeps two bits a slot in simulation only: a read since the slot was taken, and a mark for a return, a skip or the free pointer passing the slot inside a released range (``advance`` with ``in_tail``), which is the event that the harness takes as a release. The writer assertion checks the contract's bound of 128 lines, not the 24 that ``inu_stg_wr`` can hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Contract term
+     - Assertions in simulation
+   * - Free slot, frame that takes lines
+     - ``alloc_of_free_slot`` and ``line_of_open_frame`` in ``inu_stg_queue``
+   * - Fewer than 128 lines wait for write responses
+     - ``alloc_within_response_window`` in ``inu_stg_queue``
+   * - Write-done pointer one line at a time, never past the allocation pointer
+     - ``done_one_line_a_step`` in ``inu_stg_queue``
+   * - Reader starts, reads once, returns and skips by its own rule
+     - ``read_after_write_response``, ``line_read_once``, ``return_of_line_in_read`` and ``skip_of_unread_line`` in ``inu_stg_queue``
+   * - Reader acts only while the line holds its slot
+     - ``read_of_held_line``, ``skip_of_unread_line`` and ``return_of_line_in_read`` in ``inu_stg_queue``, and ``cut_frees_no_slot_in_flight`` in ``inu_stg_rd``
+   * - Frame ends and short-frame queue room
+     - ``sfq_no_underflow`` and ``sfq_no_overflow`` in ``inu_stg_queue``
+   * - Frame event kinds
+     - ``fev_kind_listed`` in ``inu_stg_queue``
 
 Engines
 -------
@@ -222,8 +244,8 @@ What is left out
 - No cover task reaches reuse of the tracked ring slot (see Results). The Verilator testbench of the queue reaches it.
 - The ``inu_mem`` wait bounds are proved with AXI always ready only. With a slow memory a wait has no bound, since the master cannot issue what the memory does not take.
 - Reads can wait without bound while the ring write stays urgent. This is the arbitration's intent, so the read wait bound excuses it rather than proving it away.
-- That each ring slot is read at most once per write belongs to the ring reader (``inu_stg_rd``), which is not in the harness. The queue harness assumes it.
-- The writer's limit of 24 lines waiting for write responses, against the 128 that the queue contract allows, follows from its buffer sizes and is not proved, because ``inu_stg_wr`` is not in the harness either.
+- That each ring slot is read at most once per write belongs to the ring reader (``inu_stg_rd``), which is not in the harness. The queue harness assumes it, and simulation asserts it.
+- The writer's limit of 24 lines waiting for write responses, against the 128 that the queue contract allows, follows from its buffer sizes and is not proved, because ``inu_stg_wr`` is not in the harness either. Simulation asserts only the bound of 128.
 - The queue harness does not model the join. Frame ends and frame events are free, limited only to a valid head, a short-frame queue with room and the five listed event kinds, which are all that ``inu_rx`` sends.
 - Settings copies of the contexts are not proved.
-- A ring slot counts as released when the free pointer passes it inside a released range, which the harness takes from the queue's own logic, so the proof does not check which slots a release covers. The reader contract refers to the same release, so a queue that released a line while the reader still owned it would pass the proof. The ring reader pipeline model (``make model``) and the ``release_reuse`` case of the ``inu_stg`` unit testbench check that. The writer contract of the harness lets a line go only to a long frame that takes lines, as the ring writer does.
+- A ring slot counts as released when the free pointer passes it inside a released range, which the harness takes from the queue's own logic, so the proof does not check which slots a release covers. The reader contract refers to the same release, so a queue that released a line while the reader still owned it would pass the proof. In simulation the reader assertions of the queue fail on such a release once the reader reads, skips or returns the line. The ring reader pipeline model (``make model``) and the ``release_reuse`` case of the ``inu_stg`` unit testbench check that. The writer contract of the harness lets a line go only to a long frame that takes lines, as the ring writer does.
