@@ -74,6 +74,14 @@ module tb_fv_stg_queue;
     if (done_seq != u_fv.alloc_seq && $urandom_range(99) < 30) begin
       done_seq <= done_seq + 1'b1;
     end
+    // A return is drawn before this cycle's read, so no line returns in the cycle its read
+    // starts, which the reader contract forbids on every slot.
+    ret <= 1'b0;
+    if (flight.size() != 0 && $urandom_range(99) < 20) begin
+      ret <= 1'b1;
+      ret_seq <= flight.pop_front();
+    end
+
     // the reader walks the lines in order, one decision a cycle
     next_read = (look_seq != done_seq) && ($urandom_range(99) < 40);
     read_start <= 1'b0;
@@ -85,11 +93,6 @@ module tb_fv_stg_queue;
         read_start <= 1'b1;
         flight.push_back(look_seq);
       end
-    end
-    ret <= 1'b0;
-    if (flight.size() != 0 && $urandom_range(99) < 20) begin
-      ret <= 1'b1;
-      ret_seq <= flight.pop_front();
     end
   end
 
