@@ -238,6 +238,38 @@ Each fault below was applied to a copy of ``inu_stg_queue.sv`` and run against t
      - UNKNOWN, ``slot_table``
      - ``read_after_response`` fails at step 3
 
+Each fault below was applied to a copy of the RTL and run in the ``inu_stg`` unit testbench (``tb_inu_stg``), outside any make target, to show that the contract assertions can fail. The testbench stops at the first failing assertion, so the faults whose assertion was not the first were run again with ``+verilator+error+limit+200`` to list every assertion that fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (file, old text, new text)
+     - Contract assertions that fail
+     - Other assertions that fail
+   * - ``inu_stg_wr``, write-done pointer reset a whole ring behind: ``done_seq_q <= '0`` to ``8'h80``
+     - ``alloc_within_response_window`` at the first allocation
+     - none before it
+   * - ``inu_stg_wr``, write-done pointer moves two lines: ``rsp_seq + 1'b1`` to ``rsp_seq + 2'd2``
+     - ``done_one_line_a_step`` at the first answered line
+     - none before it
+   * - ``inu_stg_rd``, reader skips a bad line again: ``line_d = line_q + 1'b1`` of the skip to ``line_d = line_q``
+     - ``skip_of_unread_line`` at the second skip
+     - ``skip_of_used_slot``, later, once the free pointer has passed the slot
+   * - ``inu_stg_queue``, ``read_once_q`` never set (mutant row 8)
+     - ``return_of_line_in_read`` at the first return
+     - none before it
+   * - ``inu_stg_rd``, a line returned at every burst: ``fill_done && tag_last`` to ``fill_done``
+     - ``return_of_line_in_read``, later also ``read_of_held_line``
+     - ``return_frees_no_slot_in_flight`` first, then ``return_of_used_slot`` and ``read_of_used_slot`` in the same cycles as the contract assertions
+   * - ``inu_stg_rd``, reader walks unpaired frames, whose lines are released: ``head_valid_i && head_paired_i`` to ``head_valid_i``
+     - ``read_of_held_line``, later also ``return_of_line_in_read``
+     - ``line_read_once``, ``read_of_used_slot`` and ``return_of_used_slot`` in the same cycles
+   * - ``inu_stg_queue``, a release runs past the end of its frame: ``(tail_q && !first_q[free_idx])`` to ``tail_q``
+     - ``read_of_held_line``, then ``return_of_line_in_read``
+     - ``read_of_used_slot`` and ``return_of_used_slot`` in the same cycles
+
+The reader assertions add to the older ``*_of_used_slot`` assertions a line that is still in use but already returned or skipped, and a line that the free pointer passes as released in the cycle of the read, skip or return.
+
 What is left out
 ----------------
 
