@@ -8,7 +8,7 @@ We check the unit testbenches with 30 deliberate one-line faults in the RTL. Eac
 The table
 ---------
 
-``dv/mutants/mutants.tsv`` holds one row per fault: unit, kind (control or data), file, line, old text, new text and the test that must catch it. The test is one name of the test runner, matched exactly: ``unit/stg`` is the ``tb_inu_stg`` testbench alone, not the other testbenches of that folder. Every row names the unit testbench of its unit. That is the cheapest test for every row, because a unit testbench builds in a fraction of the time of the top and runs in seconds, and it kills every row that is not proved equivalent or waived. For the inu_stg rows it is the full testbench, which kills rows 5 to 7 alone. The copy is built with the options of the unit builds of ``make test``, without coverage, and every copy shares one object cache (``build/ccache``) where ccache is installed. It was committed before the first run. Later draws only add rows, and a row leaves the table only when its line is gone or its mutant does not build.
+``dv/mutants/mutants.tsv`` holds one row per fault: unit, kind (control or data), file, line, old text, new text and the test that must catch it. The test is one name of the test runner, matched exactly: ``unit/stg`` is the ``tb_inu_stg`` testbench alone, not the other testbenches of that folder. Every row names the unit testbench of its unit. That is the cheapest test for every row, because a unit testbench builds in a fraction of the time of the top and runs in seconds, and it kills every row that is not proved equivalent or waived. For the inu_stg rows it is the full testbench, which kills rows 5 to 8 alone. The copy is built with the options of the unit builds of ``make test``, without coverage, and every copy shares one object cache (``build/ccache``) where ccache is installed. It was committed before the first run. Later draws only add rows, and a row leaves the table only when its line is gone or its mutant does not build.
 
 ``scripts/mutants.py draw`` chose the lines. For every unit it lists the RTL lines that can carry a fault, which excludes comments, declarations, directives, assertions and lines that no operator changes. The fault of a line is the first operator of a fixed list that matches it, applied once (``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, ``!`` and ``~`` dropped, ``&`` and ``|`` swapped). On a nonblocking assignment only the right-hand side is changed. A line counts as control when it names a handshake, counter, state, flag or pointer signal, and as data otherwise. ``shuf`` with a fixed random source then picks half of each unit's share from its control lines and the rest from its data lines, rounding the control half up, so a share of three takes two control lines. The shares are four rows for inu_rx, inu_stg, inu_mrg, inu_tnr, inu_snr and inu_csr, and three for inu_mem and inu_stat.
 
@@ -70,7 +70,7 @@ Verdicts
      - stg
      - data
      - ``read_once_q`` mark to 0
-     - equivalent, eqy
+     - killed
    * - 9
      - mem
      - control
@@ -193,10 +193,9 @@ Equivalence proofs
 Every proof is an eqy file in ``dv/mutants/eqy/``, named after its row. It reads the module that holds the fault, from the original tree as gold and from the mutant copy as gate (``@GOLD@`` and ``@GATE@`` stand for the two tree roots). The script writes the file with both roots filled in to ``build/mutants/eqy/`` and runs it there. Only ``DONE (PASS, rc=0)`` counts. A failed, unknown or timed-out partition fails the row.
 
 - Row 2 (inu_rx_exposure). ``past_eol_q`` is read only together with ``in_line_q``, and every cycle that sets ``in_line_q`` also writes ``past_eol_q``, so its reset value never reaches an output. Because the equivalence rests on that invariant, ``past_eol_q``, ``in_line_q`` and their next-state nets are left out of the matching. One partition then holds both registers of both designs. The sat strategy (induction at depth 5) proves it and every other partition. An sby strategy with ``abc pdr`` follows as a fallback for a partition that induction cannot close, and was the only strategy of this file before. It proves every partition as well, in about half again the time.
-- Row 8 (inu_stg_queue). ``read_once_q`` exists only to feed the ``line_read_once`` assertion. The RTL is read without ``SYNTHESIS``, so the mutated register is elaborated. Yosys drops concurrent assertions on reading, the register then drives nothing, and the sat strategy finds both designs equal.
 - Row 18 (inu_snr). At ``t - y + 4`` equal to 4 both branches of the clamp give 4. The submodules of inu_snr are the same text in both designs and are black boxes, which keeps the proof to the top module. The sat strategy proves it in well under a minute.
 - Row 26 (inu_csr). ``zone_q`` is read only in the ``ST_STAT`` state of the APB sequencer, and every step into ``ST_STAT`` loads it, so its reset value never reaches an output. As for row 2, ``zone_q``, ``state_q`` and their next-state nets leave the matching, so that one partition holds both registers of both designs, and the submodules are black boxes. The sat strategy proves every partition in 19 s. Run on a copy that also loads ``zone_q`` from the histogram decode instead of the zone decode, the file reports ``div_start``, ``prdata_d`` and ``pready_d`` as not equivalent.
-- Row 27 (inu_tnr). ``rd_take`` feeds only the ``reads_inside_read_buffer`` assertion. As for row 8, the assertion is dropped on reading and the sat strategy proves equality, with the submodules as black boxes.
+- Row 27 (inu_tnr). ``rd_take`` feeds only the ``reads_inside_read_buffer`` assertion. The RTL is read without ``SYNTHESIS``, so the mutated net is elaborated. Yosys drops concurrent assertions on reading, the net then drives nothing, and the sat strategy proves equality, with the submodules as black boxes.
 
 We checked that the setups can fail. The row 18 file run on the mutant of row 17 (``step_flush``, same module) reports the ``step_flush`` partition as not equivalent. The row 2 file run on a copy where the reset value of ``in_line_q`` is 1 instead fails on ``cnt_next`` and ``abort_d``.
 
@@ -209,5 +208,7 @@ Run
 ---
 
 ``make mutants`` ran all 30 rows in 698 s on two cores, as part of ``.ci/run`` under ``taskset -c 0,1`` on a machine whose other cores were busy, and ended with ``30 passed, 0 failed``. Of these rows 24 were killed, five were proved equivalent and one was waived. The five eqy proofs took 19 s (row 26), 46 s (row 18), 56 s (row 8), 111 s (row 2) and 168 s (row 27) and are part of that time. Most of the rest is the builds of the copies.
+
+Row 8 was proved equivalent in that run, because ``read_once_q`` then fed only the ``line_read_once`` assertion. The reader assertions of the ring-queue contract now read it too, and ``unit/stg`` kills the mutant with ``return_of_line_in_read``, so its verdict and eqy file were removed. The four inu_stg rows were run again alone (``scripts/mutants.py run --units stg``, 156 s on one job, ``4 passed, 0 failed``). The other rows were not run again, and their tests do not build ``inu_stg_queue``. The table now stands at 25 killed, four proved equivalent and one waived.
 
 An earlier run counted the four inu_csr rows as kills without testing them, because their copies lacked ``sw/`` and the testbench's preparation step failed before the build. The script now copies ``sw/`` and counts a failed preparation step as no kill, and the run above tested those rows: rows 23 to 25 are killed by ``unit/csr``, and row 26 survives and is proved equivalent.

@@ -292,7 +292,7 @@ Sign-off
    * - 30 one-line mutants, each killed or proved equivalent, at most two waived.
      - Mutants
      - ``make mutants``.
-     - 24 killed, 5 equivalent, 1 waived (``make mutants``)
+     - 25 killed, 4 equivalent, 1 waived (``make mutants``)
      - met
    * - Model check of the ring and reference ordering.
      - Model check of the memory ordering rules
