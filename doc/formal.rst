@@ -113,7 +113,7 @@ The harness assumes this contract of the queue's neighbours. The second and fift
 - A frame ends at the join only while the short-frame queue has a head, and a short frame is queued only while the queue has room.
 - A frame event has one of the five kinds of the package, which are all that ``inu_rx`` sends.
 
-Every term is asserted in simulation with the neighbours that really drive the queue, so the ``inu_stg`` unit testbench and every top-level case check the contract. The queue's assertions cover every slot at once, not only a tracked one. They compile away under ``SYNTHESIS``, which the proof also defines, so neither the netlist nor the proof sees them. For the reader terms the queue keeps two bits a slot in simulation only: a read since the slot was taken, and a mark for a return, a skip or the free pointer passing the slot inside a released range (``advance`` with ``in_tail``), which is the event that the harness takes as a release. The writer assertion checks the contract's bound of 128 lines, not the 24 that ``inu_stg_wr`` can hold.
+Every term is asserted in simulation with the neighbours that really drive the queue, so the ``inu_stg`` unit testbench and every top-level case check the contract. The queue's assertions cover every slot at once, not only a tracked one. They compile away under ``SYNTHESIS``, which the proof also defines, so neither the netlist nor the proof sees them. For the reader terms the queue keeps two bits a slot in simulation only: a read since the slot was taken, and a mark for a return, a skip or the free pointer passing the slot inside a released range (``advance`` with ``in_tail``), which is the event that the harness takes as a release. The writer assertion checks the contract's bound of 128 lines, not the 24 that ``inu_stg_wr`` can hold. The assertions also run in the Verilator testbench of the queue harness, whose random reader returns a line at the earliest in the cycle after its read starts, as the contract requires of every slot.
 
 .. list-table::
    :header-rows: 1
@@ -238,7 +238,7 @@ Each fault below was applied to a copy of ``inu_stg_queue.sv`` and run against t
      - UNKNOWN, ``slot_table``
      - ``read_after_response`` fails at step 3
 
-Each fault below was applied to a copy of the RTL and run in the ``inu_stg`` unit testbench (``tb_inu_stg``), outside any make target, to show that the contract assertions can fail. The testbench stops at the first failing assertion, so the faults whose assertion was not the first were run again with ``+verilator+error+limit+200`` to list every assertion that fails.
+Each fault below was applied to a copy of the RTL and run in the ``inu_stg`` unit testbench (``tb_inu_stg``), outside any make target, to show that the contract assertions can fail. The testbench stops at the first failing assertion. To list every assertion that fails and when, the reader faults other than mutant row 8 were run again with ``+verilator+error+limit+200``.
 
 .. list-table::
    :header-rows: 1
@@ -280,4 +280,4 @@ What is left out
 - The writer's limit of 24 lines waiting for write responses, against the 128 that the queue contract allows, follows from its buffer sizes and is not proved, because ``inu_stg_wr`` is not in the harness either. Simulation asserts only the bound of 128.
 - The queue harness does not model the join. Frame ends and frame events are free, limited only to a valid head, a short-frame queue with room and the five listed event kinds, which are all that ``inu_rx`` sends.
 - Settings copies of the contexts are not proved.
-- A ring slot counts as released when the free pointer passes it inside a released range, which the harness takes from the queue's own logic, so the proof does not check which slots a release covers. The reader contract refers to the same release, so a queue that released a line while the reader still owned it would pass the proof. In simulation the reader assertions of the queue fail on such a release once the reader reads, skips or returns the line. The ring reader pipeline model (``make model``) and the ``release_reuse`` case of the ``inu_stg`` unit testbench check that. The writer contract of the harness lets a line go only to a long frame that takes lines, as the ring writer does.
+- A ring slot counts as released when the free pointer passes it inside a released range, which the harness takes from the queue's own logic, so the proof does not check which slots a release covers. The reader contract refers to the same release, so a queue that released a line while the reader still owned it would pass the proof. The ring reader pipeline model (``make model``) and the ``release_reuse`` case of the ``inu_stg`` unit testbench check that, and in simulation the reader assertions of the queue fail on such a release once the reader reads, skips or returns the line. The writer contract of the harness lets a line go only to a long frame that takes lines, as the ring writer does.
