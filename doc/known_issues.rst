@@ -33,7 +33,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
-- The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx``, not proved. Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
+- The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx`` and asserted for every slot in ``inu_stg_queue`` in every simulation (formal verification note, Helper invariants of ``inu_stg_queue``), but not proved, so traffic that no test drives could still break them. Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
 - While a ring burst waits for its write data, ``inu_mem`` issues no new read. A memory too slow for the input rate can therefore hold reads back for as long as it stays slow. Reads then wait, and the short FIFO absorbs the delay.
 
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.
@@ -52,3 +52,4 @@ Weaknesses
 - The DRAM layout checker books each reference write to the first frame on that buffer whose burst is still unseen. A frame cut short leaves its last rows unwritten, so a later frame's write of those rows is booked to the cut frame and the later frame is reported as never having written them. Two random cases outside the suite (cut frames with the temporal filter on) failed this way. No committed case has this pattern, and the fix belongs in the checker.
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. The interface note (Errors) makes the overflowing line and the lines after it absent. Whether line 3 is the line that overflowed has not been worked out, because the reference model does not follow overflow.
 - A frame cut to one line with ``SNR_EN`` set stops the reference model (no row of the same parity exists for the spatial filter's clamp when a frame has one row). The datapath note's clamp rule leaves that case open as well.
+- The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.

@@ -78,7 +78,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats and 110 register reads and polls compared with the reference model, flip-flops starting at zero and macro words at random data (Icarus, compile 81 s, run 38 min) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.6% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
-| Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 24 killed, 5 proved equivalent by eqy, 1 waived | `make mutants` |
+| Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 
 The coverage figures are from one run of the whole suite with random initial state.
 
