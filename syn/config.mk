@@ -55,3 +55,4 @@ export PLACE_DENSITY = 0.55
 # A unit as its own top carries every frame context on its ports (about 6,000 pins on inu_stat),
 # so pins sit one track apart to fit the perimeter of a die sized by its cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PRE_IO_PLACEMENT_TCL = $(REPO_ROOT)/syn/io_clock.tcl
