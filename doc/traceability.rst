@@ -248,7 +248,7 @@ Verification
      - met
    * - Corner case: a frame cut short, then a good one.
      - Interface: Errors
-     - ``cut_frame``, ``cut_3840``, cover points ``frame_cut_then_good`` and ``snr_flush_cut``.
+     - ``cut_frame``, ``cut_3840``, ``tnr_cut_ref_rows``, cover points ``frame_cut_then_good`` and ``snr_flush_cut``.
      -
      - met
    * - Corner case: ``SLVERR`` on a reference read.

@@ -66,11 +66,11 @@ The model lists, in the order the block must write them, every ring line that th
 
 - Every ring address must be ``RING_BASE`` + 256 · (P_ring · s + b) with s below 128 and b below the line's bursts, P_ring computed by the checker from the build parameters. A line's bursts go to one slot in order from burst 0, and lines are written in the order they were accepted. A partial line may be written in part or not at all.
 - Every written byte of a line or row must equal the packed value, with its strobe high. Bytes past the line's last bit must have their strobe low, and the bits of a partly used byte past the last pixel must be 0.
-- Every reference write must fall in a row of a buffer that a frame writes, each burst once per frame, and every row of a frame must be written by the end of the case.
+- Every reference write must fall in a row that a frame writes, each burst once per frame, and every row of a frame must be written by the end of the case. A frame cut short writes only the rows it received, and the file lists only those. A write is booked to the first frame on its buffer that writes its row and has not yet written its burst, so a later frame's write of the rows that a cut frame left out is booked to the later frame.
 - Every reference read must fall in a row that a filtered frame reads at its offset, and every burst that the model needs for an output row must be read. The checker does not know which frame is in progress, so a read is matched against every filtered frame between two resets, and a stray read of a bypassed frame passes where another frame reads the same row of the same buffer.
 - A ring read must name a slot holding a checked line and a burst below that line's count.
 
-Cases that overflow lose lines at times the model does not follow (the frames expected as ``any`` and the counter values given in the case file), so there the file carries no contents and only the addresses are checked. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.
+Cases that overflow lose lines at times the model does not follow (the frames expected as ``any`` and the counter values given in the case file), so there the file carries no contents and only the addresses are checked. A reference write then needs only to fall within ``HEIGHT`` rows of a buffer that some frame writes. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.
 
 The testbench writes every output beat to ``out.txt`` as ``cycle data user last`` for the target measurements.
 

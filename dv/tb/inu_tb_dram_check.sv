@@ -50,7 +50,7 @@ module inu_tb_dram_check
     u64_t base;
     int unsigned width;
     int unsigned height;
-    int unsigned rows;  // rows with known contents, fewer than height for a frame cut short
+    int unsigned rows;  // rows the frame writes, fewer than height for a frame cut short
     int unsigned pitch;
     int unsigned gen;
     int unsigned row_words;  // row r, word k is words[r * row_words + k]
@@ -421,32 +421,47 @@ module inu_tb_dram_check
     return 1'b1;
   endfunction
 
+  // A write is booked to the first frame on its buffer that writes its row and has not yet
+  // written its burst. A frame cut short writes only the rows it got, so a later frame's write
+  // of the rows it left out belongs to that later frame.
   function automatic void ref_write(input u64_t addr);
     int unsigned row;
     int unsigned burst;
     bit region;
+    bit row_written;
     ref_writes++;
     region = 1'b0;
+    row_written = 1'b0;
     foreach (refw_q[i]) begin
       ref_write_c f;
       f = refw_q[i];
       if (f.gen != gen || !in_buffer(addr, f.base, f.pitch, f.height, row, burst)) continue;
       region = 1'b1;
       if (!content) return;
+      if (row >= f.rows) continue;
+      row_written = 1'b1;
       if (f.seen[row*f.pitch+burst]) continue;
       f.seen[row*f.pitch+burst] = 1'b1;
-      if (row < f.rows) begin
-        void'(check_burst_bytes("reference row", row, f, row * f.row_words, f.width * RefBits, 1'b0,
-                                burst));
-      end
+      void'(check_burst_bytes(
+          "reference row", row, f, row * f.row_words, f.width * RefBits, 1'b0, burst
+      ));
       return;
     end
-    unexplained.push_back($sformatf(
-                          "reference write 0x%010h %s",
-                          addr,
-                          region ? "repeats a burst that every frame writing that buffer has written"
-                                           : "lies in no reference buffer that a frame writes"
-                          ));
+    if (!region)
+      unexplained.push_back(
+          $sformatf("reference write 0x%010h lies in no reference buffer that a frame writes", addr
+          ));
+    else if (!row_written)
+      unexplained.push_back(
+          $sformatf(
+          "reference write 0x%010h is row %0d, which no frame writing that buffer writes", addr, row
+          ));
+    else
+      unexplained.push_back($sformatf(
+                            "reference write 0x%010h repeats a burst that every frame writing row %0d of that buffer has written",
+                            addr,
+                            row
+                            ));
   endfunction
 
   function automatic void ref_read(input u64_t addr);
