@@ -427,6 +427,7 @@ module inu_tb_dram_check
   function automatic void ref_write(input u64_t addr);
     int unsigned row;
     int unsigned burst;
+    int unsigned region_row;
     bit region;
     bit row_written;
     ref_writes++;
@@ -437,6 +438,7 @@ module inu_tb_dram_check
       f = refw_q[i];
       if (f.gen != gen || !in_buffer(addr, f.base, f.pitch, f.height, row, burst)) continue;
       region = 1'b1;
+      region_row = row;
       if (!content) return;
       if (row >= f.rows) continue;
       row_written = 1'b1;
@@ -452,15 +454,16 @@ module inu_tb_dram_check
           $sformatf("reference write 0x%010h lies in no reference buffer that a frame writes", addr
           ));
     else if (!row_written)
-      unexplained.push_back(
-          $sformatf(
-          "reference write 0x%010h is row %0d, which no frame writing that buffer writes", addr, row
-          ));
+      unexplained.push_back($sformatf(
+                            "reference write 0x%010h is row %0d, which no frame writing that buffer writes",
+                            addr,
+                            region_row
+                            ));
     else
       unexplained.push_back($sformatf(
                             "reference write 0x%010h repeats a burst that every frame writing row %0d of that buffer has written",
                             addr,
-                            row
+                            region_row
                             ));
   endfunction
 
