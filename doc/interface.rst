@@ -589,7 +589,7 @@ DRAM layout
 
 The ring holds 128 line slots at ``RING_BASE``. Every slot has the same pitch, P_ring = ceil(``MAX_WIDTH`` · ``IN_BITS`` / 2048) bursts of 256 bytes, whatever ``WIDTH`` is, so a change of ``WIDTH`` never moves a slot. Slot s starts at ``RING_BASE`` + 256 · P_ring · s.
 
-Reference buffers A and B each hold ``HEIGHT`` rows of P_ref = ceil(``WIDTH`` · 12 / 2048) bursts. Row r starts at base + 256 · P_ref · r.
+Reference buffers A and B each hold ``HEIGHT`` rows of P_ref = ceil(``WIDTH`` · 12 / 2048) bursts. Row r starts at base + 256 · P_ref · r. A filtered frame writes one reference row for each output line, so a frame cut short writes only the rows of the lines it has, and the rows past them keep what an earlier frame wrote.
 
 A line is packed from its first pixel, ``IN_BITS`` (ring) or 12 (reference) bits a pixel, the first pixel in the lowest bits of the lowest byte. Bit k of the line is bit (k mod 128) of beat floor(k / 128) of the line. The line's last burst is written in full, and bytes past the line's last bit have their write strobes low. Bits of a partly used byte past the last pixel are written as 0.
 

@@ -49,7 +49,6 @@ Weaknesses
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - Two rules that the model checks decide are written only in the model check note: reference reads start at the frame's start of frame at the temporal filter, and a buffer's write-response count restarts at the start of the frame that writes it.
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
-- The DRAM layout checker books each reference write to the first frame on that buffer whose burst is still unseen. A frame cut short leaves its last rows unwritten, so a later frame's write of those rows is booked to the cut frame and the later frame is reported as never having written them. Two random cases outside the suite (cut frames with the temporal filter on) failed this way. No committed case has this pattern, and the fix belongs in the checker.
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. The interface note (Errors) makes the overflowing line and the lines after it absent. Whether line 3 is the line that overflowed has not been worked out, because the reference model does not follow overflow.
 - A frame cut to one line with ``SNR_EN`` set stops the reference model (no row of the same parity exists for the spatial filter's clamp when a frame has one row). The datapath note's clamp rule leaves that case open as well.
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
