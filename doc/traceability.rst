@@ -125,7 +125,7 @@ Function
    * - One 450 MHz clock for pixels, AXI and APB.
      - Architecture
      - ``make synth`` (slow corner, before placement). ``make pnr`` for the layout.
-     - +465.8 ps setup slack after synthesis, data pins only (``make synth``)
+     - +472.7 ps setup slack after synthesis, data pins only (``make synth``)
      - missed, because only ``inu_mem`` has a finished layout
 
 Builds

@@ -73,7 +73,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | calculation: 450 MHz / (3,840 x 2,250 cycles), see known issues |
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 504.1 kbit (464,896 macro bits in 41 macros, 39,233 flip-flops) | `make synth` |
-| Clock, slow corner, after synthesis, before placement, data pins (reset recovery is timed by `make pnr`) | 450 MHz, no negative slack | worst setup slack +465.8 ps | `make synth` |
+| Clock, slow corner, after synthesis, before placement, data pins (reset recovery is timed by `make pnr`) | 450 MHz, no negative slack | worst setup slack +472.7 ps | `make synth` |
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | not complete, see below | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats and 110 register reads and polls compared with the reference model, flip-flops starting at zero and macro words at random data (Icarus, compile 81 s, run 38 min) | `make gls` |
@@ -84,17 +84,17 @@ The coverage figures are from one run of the whole suite with random initial sta
 
 ### Area
 
-`make synth` keeps the eight units apart (313,331 cells in all, 41,843 µm² of standard cells and 19,680 µm² of macros).
+`make synth` keeps the eight units apart (313,513 cells in all, 41,876 µm² of standard cells and 19,680 µm² of macros).
 
 | Unit | Cells | Flip-flops | Macros | Macro bits | Standard cells (µm²) | Macros (µm²) |
 | --- | --- | --- | --- | --- | --- | --- |
-| inu_rx | 18,425 | 792 | 0 | 0 | 2,039 | 0 |
-| inu_stg | 20,940 | 3,378 | 13 | 137,216 | 2,862 | 5,739 |
+| inu_rx | 18,514 | 792 | 0 | 0 | 2,047 | 0 |
+| inu_stg | 21,124 | 3,378 | 13 | 137,216 | 2,879 | 5,739 |
 | inu_mem | 2,153 | 569 | 0 | 0 | 353 | 0 |
 | inu_mrg | 33,059 | 3,489 | 8 | 65,536 | 4,389 | 2,752 |
-| inu_tnr | 81,833 | 11,900 | 4 | 24,576 | 11,405 | 1,009 |
+| inu_tnr | 81,841 | 11,900 | 4 | 24,576 | 11,417 | 1,009 |
 | inu_snr | 94,819 | 6,624 | 8 | 196,608 | 11,803 | 8,250 |
-| inu_stat | 13,042 | 2,360 | 8 | 40,960 | 1,937 | 1,930 |
+| inu_stat | 12,943 | 2,360 | 8 | 40,960 | 1,933 | 1,930 |
 | inu_csr | 49,041 | 10,119 | 0 | 0 | 7,053 | 0 |
 | top level | 19 | 2 | 0 | 0 | 2 | 0 |
 
