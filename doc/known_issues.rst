@@ -52,3 +52,6 @@ Weaknesses
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. The interface note (Errors) makes the overflowing line and the lines after it absent. Whether line 3 is the line that overflowed has not been worked out, because the reference model does not follow overflow.
 - A frame cut to one line with ``SNR_EN`` set stops the reference model (no row of the same parity exists for the spatial filter's clamp when a frame has one row). The datapath note's clamp rule leaves that case open as well.
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
+- The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
+- The interface note budgets a context's hold time without output stalls, and its Input stream section allows stalls of up to 512 cycles. At the 1,300-cycle minimum frame period, output stalls that also break the per-line-period rule can hold all three contexts, and one random case outside the suite lost its last frame to ``MISSING`` that way, which the model does not follow. The two sections should state one rule.
+- ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.
