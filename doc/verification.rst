@@ -92,6 +92,11 @@ The runner keeps as many jobs going as the process has cores, and each build com
 
 Every command of the runner starts in a process group of its own. A build or run past its time-out is ended with its whole group, so the compilers and simulators below it do not outlive it. When the runner itself is interrupted or terminated, it ends every group that it started. The mutant runner starts each test run the same way and sends it SIGTERM before SIGKILL, so the runner below can end its own groups first.
 
+Stress runs
+-----------
+
+Before the release we ran the top-level cases again outside the suite, with new seeds and with variants that change one condition (output ready at 60 to 85%, idle gaps inside lines, long and short beats interleaved, the memory at 75% with 1 µs or 450-cycle latencies, random output stalls of up to 512 cycles), together with random legal cases of our own (odd heights, offsets at their limits, all three filters, register writes in the middle of a frame, on all three builds). The scripts were not committed. About 2,200 runs simulated about 15,000 output frames in about 75 M cycles. They found one fault of the design, a reference row clamped to the wrong colour at the bottom edge when ``HEIGHT`` is odd, which is fixed and covered by ``tnr_odd_height``, and one fault of the DRAM layout checker, fixed and covered by ``tnr_cut_ref_rows``. Every other failure was traced to an overflow from a memory too slow for the traffic, a frame dropped for want of a context under output stalls that break the Input stream rule, or the timing of an injected error in the case generator, and the outcome was checked against the interface note (Errors) where the model does not follow it. These are in the known-issues list.
+
 Macro tilings
 -------------
 
