@@ -12,12 +12,15 @@ Targets
 Layout and gate-level check
 ---------------------------
 
-The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). Only ``inu_mem`` has a finished layout that meets timing, so release 1.0 is not declared. The runs and their figures are in the README.
+The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). Only ``inu_mem`` has a layout that meets every criterion, so release 1.0 is not declared. Each unit has had at least two attempts, and the misses below are listed with their best figures. The runs are in the README.
 
-- ``inu_rx``, ``inu_stg``, ``inu_mrg``, ``inu_tnr``, ``inu_snr``, ``inu_stat`` and ``inu_csr`` have no finished layout. Every one of them was placed and got its clock tree with no setup violation. After global routing ``inu_rx`` (+2.8 ps), ``inu_stat`` (+39.6 ps), ``inu_mrg`` (+315.9 ps) and ``inu_csr`` (+1.2 ps) met setup at WC with hold clear, but none finished detailed routing within the session: detailed routing takes 5 to 9 GB and most of an hour per iteration on these units, so several at once exhaust 24 GB (the kernel stopped ``inu_mrg``, and ``inu_csr``, ``inu_stg``, ``inu_tnr`` and ``inu_snr`` were stopped to let ``inu_rx`` and ``inu_stat`` go on). A full disk had also stopped every run once, and each was resumed from its last finished step. ``inu_snr`` (94,819 cells) and ``inu_tnr`` (81,833 cells) take most of a session each, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage. The units should be routed one or two at a time.
-- Every unit as its own top carries the three frame contexts on its ports (about 6,000 pins), and most inputs go straight into a register at the 20 ps minimum port delay. Hold repair therefore inserts thousands of buffers (13,244 in ``inu_csr``, 12,957 in ``inu_tnr``), and it stopped ``inu_mem`` and ``inu_stat`` at the flow's default limit of 20% of the cells, before ``syn/platform.tcl`` raised it to 60%.
-- ``inu_stg`` has a combinational path from the frame-event input ``fev_i`` to the ready output ``lng_ready_o``, which must answer a long beat in its own cycle. With 880 ps of the period budgeted outside the unit on each side, 412 ps are left inside it, and in the second layout attempt the path missed by 9.0 ps at WC after global routing. The two long-frame event kinds now share one bit of the kind, so the path no longer decodes it, and timing of ``inu_stg`` alone after synthesis gained 77 ps on that path (120.9 to 197.6 ps, OpenSTA on the unit's netlist, outside any make target). The third attempt runs on that RTL (see the README).
-- ``inu_tnr`` misses hold at the write-data pins of a register-file macro, which its write registers drive through short wires (-35.1 ps against the 10 ps margin at the end of clock-tree synthesis, with hold buffers limited to 20% of the cells). The same kind of path in ``inu_stat`` closed once the limit was raised to 60%, and ``inu_tnr`` has not been run again.
+- ``inu_rx`` (attempt 2) and ``inu_stat`` (attempt 3) are routed with every net, meet setup and hold at both corners (worst +30.6 and +39.6 ps setup at WC, +6.0 and +5.2 ps hold at BC), and miss on two DRC violations each. Both pairs are M5 spacing between ``clk_i`` and the pins one track away on either side, because clock-tree synthesis routes the clock root with a double-spacing rule. ``syn/io_clock.tcl`` now places ``clk_i`` with no other pin within 1 µm, and ``inu_mem`` routed with it has no violation. The reruns of ``inu_rx`` and ``inu_stat`` with the rule were in placement at the end of the session. The ``inu_rx`` run also predates the re-encoding of the frame-event kinds, which changes three constants in ``inu_rx``.
+- ``inu_mrg`` (+315.9 ps) and ``inu_csr`` (+1.2 ps) met setup at WC after global routing with hold clear in their first attempt, and were not routed. Detailed routing takes 5 to 9 GB and one to two hours per unit on a shared machine of 24 GB, so only two units were routed at a time, and their pins predate the ``clk_i`` rule, so they would have ended with the same two violations.
+- ``inu_stg`` has a combinational path from the frame-event input ``fev_i`` to the ready output ``lng_ready_o``, which must answer a long beat in its own cycle. The port budgets leave 412 ps inside the unit, and the path missed by 9.0 ps at WC after global routing in attempt 2. The two long-frame event kinds now share one bit of the kind, so the path no longer decodes it (120.9 to 197.6 ps on that path after synthesis of the unit alone, OpenSTA outside any make target). Attempt 3 met setup after global routing by +11.7 ps on the same path with hold clear, and was not routed.
+- TNR_KI
+- ``inu_snr`` (attempt 2) met setup after global routing by +324.7 ps at WC with hold clear, and was not routed.
+- Every unit as its own top carries the three frame contexts on its ports (about 6,000 pins), and most inputs go straight into a register at the 20 ps minimum port delay. Hold repair therefore inserts thousands of buffers (13,244 in ``inu_csr``, 12,957 in ``inu_tnr``), which is why ``syn/platform.tcl`` raises the flow's limits to 60% of the cells and 40,000 passes.
+- ``inu_snr`` (94,819 cells) and ``inu_tnr`` (81,841 cells) are the largest units, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). From an unknown start, output beat 4 of the first frame has unknown pixel bits, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The unknown start is covered only by the reset check of the control outputs.
 - The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the 313,000-cell netlist.
 

@@ -48,16 +48,16 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 | `make test` | unit testbenches (the macro tiling testbench among them), model self-test and every top-level case of `dv/tests/cases` against the reference model, built with assertions and line coverage |
 | `make tiling` | the macro tilings of every RAM shape of the three builds on the ASAP7 macro models, against directed patterns and random traffic |
 | `make coverage` | line and branch figures and cover points from the last `make test` of the same tree (runs the tests if there is none) |
-| `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue (formal verification note) |
-| `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (mutation testing note) |
-| `make model` | Rumur model checks of the ring and reference ordering, and of the ring reader pipeline cycle by cycle, outside CI (model checking note) |
+| `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue, all unbounded, with their cover tasks and Verilator runs of the same properties (formal verification note) |
+| `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (note Mutants) |
+| `make model` | Rumur model checks of the ring and reference ordering, and of the ring reader pipeline cycle by cycle, outside CI (note Model check of the memory ordering rules) |
 | `make synth` | ASAP7 synthesis of the default build with the storage, timing and per-unit area report, outside CI |
 | `make pnr` | the OpenROAD flow to a routed layout, unit by unit (`UNIT=inu_stat`, or all eight without `UNIT`), with the timing of both corners and the layout report, outside CI |
 | `make gls` | reset from unknown state, then the `gls_smoke` case against the reference model, on the `make synth` netlist in Icarus, outside CI |
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run (1280, 10, 8) and (4096, 14, 64).
 
-`.ci/run` took 30 minutes on two cores (1,785 s, `env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone, while seven unit layouts ran on the other cores at a load of 15 to 18): lint 31 s, elab 74 s, test 812 s, coverage 6 s, formal 161 s, mutants 698 s. It has not been timed on an idle machine.
+`.ci/run` took 25 minutes on two cores (1,486 s, `env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone, while layouts, a gate-level run and stress simulations loaded the other cores): lint 17 s, elab 35 s, test 741 s, coverage 4 s, formal 82 s, mutants 606 s, and it ended with `139 passed, 0 failed`. It has not been timed on an idle machine.
 
 ## Measured results
 
@@ -74,11 +74,15 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | calculation: 450 MHz / (3,840 x 2,250 cycles), see known issues |
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 504.1 kbit (464,896 macro bits in 41 macros, 39,233 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement, data pins (reset recovery is timed by `make pnr`) | 450 MHz, no negative slack | worst setup slack +472.7 ps | `make synth` |
-| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | not complete, see below | `make pnr` |
+| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | `inu_mem` met; `inu_rx` and `inu_stat` routed with timing met and two DRC violations each; five units not routed (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset | `make gls` |
-| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats and 110 register reads and polls compared with the reference model, flip-flops starting at zero and macro words at random data (Icarus, compile 81 s, run 38 min) | `make gls` |
+| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats compared with the reference model, 194 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 96 s, run 27 min) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.6% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
+| Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
+| Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, seven deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
+| Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the three builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
+| CI time, six targets | aims at half an hour | 1,486 s on two cores, other cores loaded | `.ci/run` |
 
 The coverage figures are from one run of the whole suite with random initial state.
 
@@ -100,29 +104,47 @@ The coverage figures are from one run of the whole suite with random initial sta
 
 ### Layout
 
-Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps and a minimum of 20 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. Hold repair may add buffers up to 60% of a unit's cells (`syn/platform.tcl`), because every unit has thousands of input ports at the 20 ps minimum delay. Each row is one run of `make pnr UNIT=<unit>`, with the figures of `syn/report.py`.
+Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps and a minimum of 20 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. Hold repair may add buffers up to 60% of a unit's cells and run up to 40,000 passes (`syn/platform.tcl`), because every unit has thousands of input ports at the 20 ps minimum delay. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing. Each figure is from one run of `make pnr UNIT=<unit>`, read by `syn/report.py` (worst slack in ps, no total negative slack in any routed run).
+
+| Unit | Attempt | Cells | Utilization | Setup WC / BC | Hold WC / BC | Nets unrouted | DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| inu_mem | 4 | 4,616 | 64% | +64.3 / +244.4 | +44.5 / +5.5 | 0 | 0 | met |
+| inu_rx | 2 | 21,380 | 35% | +30.6 / +227.2 | +61.5 / +6.0 | 0 of 24,966 | 2 | missed: two M5 spacing violations at `clk_i` |
+| inu_stat | 3 | 16,385 | 44% | +39.6 / +236.8 | +44.7 / +5.2 | 0 of 18,352 | 2 | missed: two M5 spacing violations at `clk_i` |
+| inu_stg | 3 | | | +11.7 at WC after global routing | clear after global routing | not routed | | missed: not routed |
+| inu_mrg | 1 | | | +315.9 at WC after global routing | clear | not routed | | missed: not routed |
+| inu_csr | 1 | | | +1.2 at WC after global routing | clear | not routed | | missed: not routed |
+| inu_tnr | 3 | | | TNR_SETUP | TNR_HOLD | not routed | | TNR_RESULT |
+| inu_snr | 2 | | | +324.7 at WC after global routing | clear after global routing | not routed | | missed: not routed |
+
+The attempts in order:
 
 | Unit | Attempt | Result |
 | --- | --- | --- |
 | inu_mem | 1 (earlier RTL) | routed, 0 DRC violations, setup +7.1 ps at WC, hold -2.3 ps at BC (missed) |
 | inu_mem | 2 (hold buffers up to 20%) | stopped in clock-tree synthesis, hold repair at the buffer limit with -13.8 ps (missed) |
-| inu_mem | 3 | routed, 4,546 cells, 63% utilization, 0 DRC violations, setup +76.4 ps at WC and +249.4 ps at BC, hold +46.9 ps at WC and +9.2 ps at BC (met) |
+| inu_mem | 3 | routed, 4,546 cells, 0 DRC violations, setup +76.4 ps at WC, hold +9.2 ps at BC (met) |
+| inu_mem | 4 (with the `clk_i` pin rule) | routed, as in the table above (met) |
 | inu_stat | 1 | stopped at pin placement, about 6,000 pins on the die's perimeter (pins now one track apart) |
 | inu_stat | 2 (hold buffers up to 20%) | stopped in clock-tree synthesis, hold repair at the buffer limit with -27.7 ps at the register-file macros (missed) |
-| inu_stat | 3 | placed, clock tree built, hold repaired (3,586 buffers); after global routing +39.6 ps setup at WC and hold clear; detailed routing in its second iteration with 1,650 violations left when the session ended (unfinished) |
+| inu_stat | 3 | routed after 64 iterations of detailed routing, as in the table above. The two violations are between `clk_i` and its neighbours one track away, because clock-tree synthesis gives the clock root a double-spacing rule (missed) |
+| inu_stat | 4 (with the `clk_i` pin rule) | started, in placement when this README was written (unfinished) |
 | inu_rx | 1 | stopped at pin placement, 6,146 pins against 5,956 positions on a die sized by its cells |
-| inu_rx | 2 (hold buffers up to 20%) | placed, clock tree built, hold repaired (627 buffers); after global routing +2.8 ps setup at WC and hold clear; detailed routing in its third iteration with 735 violations left when the session ended (unfinished) |
+| inu_rx | 2 (RTL before the frame-event kinds were re-encoded) | routed after 64 iterations of detailed routing, as in the table above, with the same two violations at `clk_i` (missed) |
+| inu_rx | 3 (with the `clk_i` pin rule) | started, in placement when this README was written (unfinished) |
 | inu_stg | 1 | stopped in floorplanning, the 2048x39 macro is taller than a core sized by its cells |
-| inu_stg | 2 (hold buffers up to 20%) | placed, clock tree built, hold repaired (4,456 buffers); after global routing -9.0 ps setup at WC on the path to the output port `lng_ready_o`; stopped in detailed routing at 8.9 GB so that smaller runs could finish in memory (missed, unfinished) |
-| inu_mrg | 1 (hold buffers up to 20%) | placed, clock tree built, hold repaired (3,386 buffers); after global routing +315.9 ps setup at WC and hold clear; stopped by the kernel's out-of-memory killer in detailed routing (9.1 GB, with four other layouts running) (unfinished) |
-| inu_csr | 1 (hold buffers up to 20%) | placed, clock tree built, hold repaired (13,244 buffers); after global routing +1.2 ps setup at WC and hold clear; stopped at the start of detailed routing so that smaller runs could finish in memory (unfinished) |
-| inu_tnr | 1 (hold buffers up to 20%) | placed and clock tree built with no setup violation; hold repair stopped at the buffer limit (12,957 buffers) with -35.1 ps against the 10 ps margin at the write-data pins of a register-file macro; stopped in global routing to leave the machine to the smaller units (missed, unfinished) |
+| inu_stg | 2 (hold buffers up to 20%) | after global routing -9.0 ps setup at WC on the path from `fev_i` to the output port `lng_ready_o`; stopped in detailed routing (missed) |
+| inu_stg | 3 (frame-event kinds re-encoded, without the `clk_i` pin rule) | hold repaired (4,743 buffers); after global routing +11.7 ps setup at WC on the path from `fev_i` to `lng_ready_o` and hold clear; stopped before detailed routing, which could not have finished in the session and would have met the `clk_i` violations (unfinished) |
+| inu_mrg | 1 (hold buffers up to 20%) | hold repaired (3,386 buffers); after global routing +315.9 ps setup at WC and hold clear; stopped by the kernel's out-of-memory killer in detailed routing (9.1 GB, with four other layouts running) (unfinished) |
+| inu_csr | 1 (hold buffers up to 20%) | hold repaired (13,244 buffers); after global routing +1.2 ps setup at WC and hold clear; stopped at the start of detailed routing (unfinished) |
+| inu_tnr | 1 and 2 (earlier RTL) | hold repair stopped after the flow's 10,000 passes (12,957 buffers) with -35.1 ps against the 10 ps margin at the write-data pins of a register-file macro (missed) |
+| inu_tnr | 3 (hold repair up to 40,000 passes, without the `clk_i` pin rule) | TNR_HISTORY |
 | inu_snr | 1 (earlier RTL) | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
-| inu_snr | 2 (hold buffers up to 20%) | placed and clock tree built with no setup violation, hold repaired (5,334 buffers); stopped before global routing to leave the machine to the smaller units (unfinished) |
+| inu_snr | 2 (without the `clk_i` pin rule) | hold repaired (5,334 buffers); after global routing +324.7 ps setup at WC and hold clear; stopped before detailed routing for the same reasons as `inu_stg` (unfinished) |
 
 ## Release
 
-Release 1.0 is not declared, because a release must pass `make pnr` on every unit and only `inu_mem` has a finished layout. Every feature of the requirements is built and tested (the traceability note lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist (see Known issues). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
+Release 1.0 is not declared, because a release must pass `make pnr` on every unit, and only `inu_mem` does. `inu_rx` and `inu_stat` are routed and meet setup and hold at both corners, but each has two DRC violations at `clk_i`, which the pin rule now in `syn/io_clock.tcl` removes (the `inu_mem` run with it has none). Their runs with that rule and the layouts of the other five units are not finished (see Known issues). Every feature of the requirements is built and tested (the traceability note lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist (see Known issues). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
 ## Known issues
 
