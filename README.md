@@ -114,7 +114,7 @@ Each unit is laid out as its own top from the one `syn/config.mk` and `syn/const
 | inu_stg | 3 | | | +11.7 at WC after global routing | clear after global routing | not routed | | missed: not routed |
 | inu_mrg | 1 | | | +315.9 at WC after global routing | clear | not routed | | missed: not routed |
 | inu_csr | 1 | | | +1.2 at WC after global routing | clear | not routed | | missed: not routed |
-| inu_tnr | 3 | | | TNR_SETUP | TNR_HOLD | not routed | | TNR_RESULT |
+| inu_tnr | 2 | | | no violation after clock-tree synthesis | -35.1 at BC after clock-tree synthesis | not routed | | missed: hold |
 | inu_snr | 2 | | | +324.7 at WC after global routing | clear after global routing | not routed | | missed: not routed |
 
 The attempts in order:
@@ -138,7 +138,7 @@ The attempts in order:
 | inu_mrg | 1 (hold buffers up to 20%) | hold repaired (3,386 buffers); after global routing +315.9 ps setup at WC and hold clear; stopped by the kernel's out-of-memory killer in detailed routing (9.1 GB, with four other layouts running) (unfinished) |
 | inu_csr | 1 (hold buffers up to 20%) | hold repaired (13,244 buffers); after global routing +1.2 ps setup at WC and hold clear; stopped at the start of detailed routing (unfinished) |
 | inu_tnr | 1 and 2 (earlier RTL) | hold repair stopped after the flow's 10,000 passes (12,957 buffers) with -35.1 ps against the 10 ps margin at the write-data pins of a register-file macro (missed) |
-| inu_tnr | 3 (hold repair up to 40,000 passes, without the `clk_i` pin rule) | TNR_HISTORY |
+| inu_tnr | 3 (hold repair up to 40,000 passes, without the `clk_i` pin rule) | started, in placement when this README was written (unfinished) |
 | inu_snr | 1 (earlier RTL) | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
 | inu_snr | 2 (without the `clk_i` pin rule) | hold repaired (5,334 buffers); after global routing +324.7 ps setup at WC and hold clear; stopped before detailed routing for the same reasons as `inu_stg` (unfinished) |
 
