@@ -126,7 +126,7 @@ Function
      - Architecture
      - ``make synth`` (slow corner, before placement). ``make pnr`` for the layout.
      - +472.7 ps setup slack after synthesis, data pins only (``make synth``)
-     - missed, because only ``inu_mem`` has a finished layout
+     - missed, because only ``inu_mem`` meets every layout criterion
 
 Builds
 ------
@@ -302,8 +302,8 @@ Sign-off
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
      - ``make pnr``.
-     - ``inu_mem`` routed with 0 DRC violations, setup +76.4 ps at WC, hold +9.2 ps at BC
-     - missed, because only ``inu_mem`` has a finished layout (README: Layout)
+     - ``inu_mem`` routed with 0 DRC violations, setup +64.3 ps at WC, hold +5.5 ps at BC. ``inu_rx`` and ``inu_stat`` routed with timing met and two DRC violations each at ``clk_i``
+     - missed, because only ``inu_mem`` meets every criterion (README: Layout)
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
      - README: Measured results
      - ``make gls``: the reset check from unknown state and the ``gls_smoke`` case against the reference model, in Icarus on the ``make synth`` netlist.
@@ -312,7 +312,7 @@ Sign-off
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 1,785 s on two cores with the other cores loaded
+     - 1,486 s on two cores with the other cores loaded
      - met
    * - A release has every feature and no known data corruption or hang.
      - Known issues

@@ -134,7 +134,7 @@ The attempts in order:
 | inu_rx | 3 (with the `clk_i` pin rule) | started, in placement when this README was written (unfinished) |
 | inu_stg | 1 | stopped in floorplanning, the 2048x39 macro is taller than a core sized by its cells |
 | inu_stg | 2 (hold buffers up to 20%) | after global routing -9.0 ps setup at WC on the path from `fev_i` to the output port `lng_ready_o`; stopped in detailed routing (missed) |
-| inu_stg | 3 (frame-event kinds re-encoded, without the `clk_i` pin rule) | hold repaired (4,743 buffers); after global routing +11.7 ps setup at WC on the path from `fev_i` to `lng_ready_o` and hold clear; stopped before detailed routing, which could not have finished in the session and would have met the `clk_i` violations (unfinished) |
+| inu_stg | 3 (frame-event kinds re-encoded, without the `clk_i` pin rule) | hold repaired (4,743 buffers); after global routing +11.7 ps setup at WC on the path from `fev_i` to `lng_ready_o` and hold clear; stopped before detailed routing, which takes hours on the shared machine and would have ended with the `clk_i` violations (unfinished) |
 | inu_mrg | 1 (hold buffers up to 20%) | hold repaired (3,386 buffers); after global routing +315.9 ps setup at WC and hold clear; stopped by the kernel's out-of-memory killer in detailed routing (9.1 GB, with four other layouts running) (unfinished) |
 | inu_csr | 1 (hold buffers up to 20%) | hold repaired (13,244 buffers); after global routing +1.2 ps setup at WC and hold clear; stopped at the start of detailed routing (unfinished) |
 | inu_tnr | 1 and 2 (earlier RTL) | hold repair stopped after the flow's 10,000 passes (12,957 buffers) with -35.1 ps against the 10 ps margin at the write-data pins of a register-file macro (missed) |
@@ -144,7 +144,7 @@ The attempts in order:
 
 ## Release
 
-Release 1.0 is not declared, because a release must pass `make pnr` on every unit, and only `inu_mem` does. `inu_rx` and `inu_stat` are routed and meet setup and hold at both corners, but each has two DRC violations at `clk_i`, which the pin rule now in `syn/io_clock.tcl` removes (the `inu_mem` run with it has none). Their runs with that rule and the layouts of the other five units are not finished (see Known issues). Every feature of the requirements is built and tested (the traceability note lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist (see Known issues). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
+Release 1.0 is not declared, because a release must pass `make pnr` on every unit, and only `inu_mem` does. `inu_rx` and `inu_stat` are routed and meet setup and hold at both corners, but each has two DRC violations at `clk_i`, which the pin rule now in `syn/io_clock.tcl` is meant to remove (the `inu_mem` run with it has none, and `inu_rx` and `inu_stat` have not been routed with it). Their runs with that rule and the layouts of the other five units are not finished (see Known issues). Every feature of the requirements is built and tested (the traceability note lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist of the current RTL, the smoke case from flip-flops started at zero (see Known issues). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
 ## Known issues
 
