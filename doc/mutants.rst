@@ -207,8 +207,8 @@ Row 16 (``s0_valid_q`` reset to 1 in inu_snr) is waived. After reset the mutant 
 Run
 ---
 
-``make mutants`` ran all 30 rows in 698 s on two cores, as part of ``.ci/run`` under ``taskset -c 0,1`` on a machine whose other cores were busy, and ended with ``30 passed, 0 failed``. Of these rows 24 were killed, five were proved equivalent and one was waived. The five eqy proofs took 19 s (row 26), 46 s (row 18), 56 s (row 8), 111 s (row 2) and 168 s (row 27) and are part of that time. Most of the rest is the builds of the copies.
+``make mutants`` ran all 30 rows in 606 s on two cores, as part of ``.ci/run`` under ``taskset -c 0,1`` on a machine whose other cores were busy, and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. The eqy proofs and the builds of the copies take most of that time.
 
-Row 8 was proved equivalent in that run, because ``read_once_q`` then fed only the ``line_read_once`` assertion. The reader assertions of the ring-queue contract now read it too, and ``unit/stg`` kills the mutant with ``return_of_line_in_read``, so its verdict and eqy file were removed. The four inu_stg rows were run again alone (``scripts/mutants.py run --units stg``, 156 s on one job, ``4 passed, 0 failed``). The other rows were not run again, and their tests do not build ``inu_stg_queue``. The table now stands at 25 killed, four proved equivalent and one waived. Note that row 8 changes a register of the simulation-only code of ``inu_stg_queue``, which synthesis never sees, so its kill shows that the assertions read that register, not that the testbench catches a fault of the design.
+Row 8 was proved equivalent in earlier runs, because ``read_once_q`` then fed only the ``line_read_once`` assertion. The reader assertions of the ring-queue contract now read it too, and ``unit/stg`` kills the mutant with ``return_of_line_in_read``, so its verdict and eqy file were removed. The full run above has that verdict. Note that row 8 changes a register of the simulation-only code of ``inu_stg_queue``, which synthesis never sees, so its kill shows that the assertions read that register, not that the testbench catches a fault of the design.
 
 An earlier run counted the four inu_csr rows as kills without testing them, because their copies lacked ``sw/`` and the testbench's preparation step failed before the build. The script now copies ``sw/`` and counts a failed preparation step as no kill, and the run above tested those rows: rows 23 to 25 are killed by ``unit/csr``, and row 26 survives and is proved equivalent.

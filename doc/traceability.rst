@@ -316,7 +316,7 @@ Sign-off
      - met
    * - A release has every feature and no known data corruption or hang.
      - Known issues
-     - ``release_reuse`` and the other release cases of ``unit/stg``, the ``release_unpaired_*`` top-level cases and the ring reader model of ``make model`` for the release of slots, which was the last known hang.
+     - ``release_reuse`` and the other release cases of ``unit/stg``, the ``release_unpaired_*`` top-level cases and the ring reader model of ``make model`` for the release of slots, which was the last known hang. ``tnr_odd_height`` for the reference row clamp at an odd ``HEIGHT``, the last known corruption, found by the stress runs outside the suite (verification note, Stress runs).
      -
      - met for data and hangs, no known issue names a corruption or a hang
 
