@@ -128,17 +128,17 @@ The attempts in order:
 | inu_stat | 1 | stopped at pin placement, about 6,000 pins on the die's perimeter (pins now one track apart) |
 | inu_stat | 2 (hold buffers up to 20%) | stopped in clock-tree synthesis, hold repair at the buffer limit with -27.7 ps at the register-file macros (missed) |
 | inu_stat | 3 | routed after 64 iterations of detailed routing, as in the table above. The two violations are between `clk_i` and its neighbours one track away, because clock-tree synthesis gives the clock root a double-spacing rule (missed) |
-| inu_stat | 4 (with the `clk_i` pin rule) | hold repaired (3,498 buffers); after global routing +33.7 ps setup at WC and hold clear; in detailed routing when this README was written (unfinished) |
+| inu_stat | 4 (with the `clk_i` pin rule) | hold repaired (3,498 buffers); after global routing +33.7 ps setup at WC and hold clear; stopped in detailed routing (unfinished) |
 | inu_rx | 1 | stopped at pin placement, 6,146 pins against 5,956 positions on a die sized by its cells |
 | inu_rx | 2 (RTL before the frame-event kinds were re-encoded) | routed after 64 iterations of detailed routing, as in the table above, with the same two violations at `clk_i` (missed) |
-| inu_rx | 3 (with the `clk_i` pin rule) | hold repaired (575 buffers); after global routing +0.6 ps setup at WC on the path from the input `lng_ready_i` to the output `ctx_alloc_o`, and hold clear; in detailed routing when this README was written (unfinished) |
+| inu_rx | 3 (with the `clk_i` pin rule) | hold repaired (575 buffers); after global routing +0.6 ps setup at WC on the path from the input `lng_ready_i` to the output `ctx_alloc_o`, and hold clear; stopped in detailed routing (unfinished) |
 | inu_stg | 1 | stopped in floorplanning, the 2048x39 macro is taller than a core sized by its cells |
 | inu_stg | 2 (hold buffers up to 20%) | after global routing -9.0 ps setup at WC on the path from `fev_i` to the output port `lng_ready_o`; stopped in detailed routing (missed) |
 | inu_stg | 3 (frame-event kinds re-encoded, without the `clk_i` pin rule) | hold repaired (4,743 buffers); after global routing +11.7 ps setup at WC on the path from `fev_i` to `lng_ready_o` and hold clear; stopped before detailed routing, which takes hours on the shared machine and would have ended with the `clk_i` violations (unfinished) |
 | inu_mrg | 1 (hold buffers up to 20%) | hold repaired (3,386 buffers); after global routing +315.9 ps setup at WC and hold clear; stopped by the kernel's out-of-memory killer in detailed routing (9.1 GB, with four other layouts running) (unfinished) |
 | inu_csr | 1 (hold buffers up to 20%) | hold repaired (13,244 buffers); after global routing +1.2 ps setup at WC and hold clear; stopped at the start of detailed routing (unfinished) |
 | inu_tnr | 1 and 2 (earlier RTL) | hold repair stopped after the flow's 10,000 passes (12,957 buffers) with -35.1 ps against the 10 ps margin at the write-data pins of a register-file macro (missed) |
-| inu_tnr | 3 (hold repair up to 40,000 passes, without the `clk_i` pin rule) | placed and clock tree built with no setup violation; hold repair finished after about 10,360 passes with 14,191 buffers and every endpoint at the 10 ps margin; in global routing when this README was written (unfinished) |
+| inu_tnr | 3 (hold repair up to 40,000 passes, without the `clk_i` pin rule) | placed and clock tree built with no setup violation; hold repair finished after about 10,360 passes with 14,191 buffers and every endpoint at the 10 ps margin; stopped before the end of clock-tree synthesis (unfinished) |
 | inu_snr | 1 (earlier RTL) | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
 | inu_snr | 2 (without the `clk_i` pin rule) | hold repaired (5,334 buffers); after global routing +324.7 ps setup at WC and hold clear; stopped before detailed routing for the same reasons as `inu_stg` (unfinished) |
 
