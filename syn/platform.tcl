@@ -10,11 +10,10 @@ source $::env(PLATFORM_DIR)/liberty_suppressions.tcl
 if { [info commands inu_repair_timing] eq "" } {
   rename repair_timing inu_repair_timing
   proc repair_timing { args } {
-    if { [lsearch -exact $args -max_buffer_percent] < 0 } {
-      lappend args -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)
-    }
-    if { [lsearch -exact $args -max_passes] < 0 } {
-      lappend args -max_passes $::env(HOLD_MAX_PASSES)
+    foreach {option limit} {-max_buffer_percent HOLD_BUFFER_PERCENT -max_passes HOLD_MAX_PASSES} {
+      if { [lsearch -exact $args $option] < 0 } {
+        lappend args $option $::env($limit)
+      }
     }
     uplevel 1 [list inu_repair_timing {*}$args]
   }
