@@ -5,10 +5,12 @@
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set die [$block getDieArea]
-set pitch [[[ord::get_db_tech] findLayer $::env(IO_PLACER_V)] getPitch]
+set layer [[ord::get_db_tech] findLayer $::env(IO_PLACER_V)]
+set pitch [$layer getPitch]
 set clock_x [expr {(([$die xMin] + [$die xMax]) / 2 / $pitch) * $pitch}]
 set clock_um [expr {double($clock_x) / $dbu}]
+# the pin length is the one place_pins gives the other pins
 place_pin -pin_name clk_i -layer $::env(IO_PLACER_V) -location [list $clock_um [expr {double([$die yMin]) / $dbu}]] \
-  -pin_size {0.024 0.084} -force_to_die_boundary
+  -pin_size [list [expr {double([$layer getWidth]) / $dbu}] 0.084] -force_to_die_boundary
 set ::env(PLACE_PINS_ARGS) [concat [env_var_or_empty PLACE_PINS_ARGS] \
   -exclude bottom:[format %.3f [expr {$clock_um - 1.0}]]-[format %.3f [expr {$clock_um + 1.0}]]]
