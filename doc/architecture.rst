@@ -50,7 +50,7 @@ Units
      - Histogram and zones of merged green, two banks, lock and publish.
      - 2 banks
    * - ``inu_csr``
-     - APB4 registers, pending and committed sets, three contexts, errors, interrupts, statistics window with divider.
+     - APB4 registers, pending set, three contexts, each consumer's settings, errors, interrupts, statistics window with divider.
      - register sets
 
 Common pieces live in ``rtl/common``: the package ``inu_pkg`` (widths, beat structs, configuration struct, memory client structs, frame events), the assertion macros, the FIFO, the RAM wrappers, the reset synchronizer, the bit-packing gearboxes and the compander.
@@ -93,6 +93,50 @@ Memory clients. Each of the four streams (ring write, ring read, reference write
 Errors. ``inu_rx``, ``inu_stg`` and ``inu_tnr`` each report ``inu_err_evt_t`` events (context and class bits). ``inu_csr`` keeps the error bits of every context, counts a class once per frame and raises the interrupt. It exports the bits of every context, and the top reads them for TUSER on the end-of-frame beat.
 
 Contexts. ``inu_rx`` asks ``inu_csr`` for a context at each accepted long start of frame and at each short start of frame without a partner. The grant is in the same cycle. A context has two holds, the end of frame at the output and the completion of the frame's reference writes, and is free when both are released. ``inu_rx`` drops a context at once when it releases a long frame without a short partner.
+
+Settings distribution
+---------------------
+
+``inu_csr`` holds the register set four times: the pending set that firmware writes and the three frame contexts. There is no separate committed set. The newest context (the one granted last) holds exactly what the committed set would hold, so a grant copies the pending set when ``APPLY`` is set and the newest context otherwise. After reset every context holds the register defaults and context 0 counts as the newest, so the first grant without ``APPLY`` commits the defaults as before.
+
+Every consumer of settings gets its own fields of one context through a packed struct of the package and names that context with a select of ``CtxW`` bits. The consumers are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Consumer
+     - Struct
+     - Select
+   * - ``inu_rx`` ingress
+     - ``inu_alloc_cfg_t`` (width, height, stagger)
+     - none, the fields that a grant commits in this cycle
+   * - ``inu_rx`` conditioning
+     - ``inu_cond_cfg_t``
+     - ``CfgSelCond``
+   * - ``inu_stg`` ring reader
+     - ``inu_geom_cfg_t``
+     - ``CfgSelStgRd``
+   * - ``inu_stg`` join
+     - ``inu_geom_cfg_t``
+     - ``CfgSelStgJoin``
+   * - ``inu_mrg``
+     - ``inu_mrg_cfg_t``
+     - ``CfgSelMrg``
+   * - ``inu_tnr``
+     - ``inu_tnr_cfg_t``
+     - ``CfgSelTnr``
+   * - ``inu_snr``
+     - ``inu_snr_cfg_t``
+     - ``CfgSelSnr``
+   * - ``inu_stat``
+     - ``inu_stat_cfg_t``
+     - ``CfgSelStat``
+
+``inu_csr`` registers every select and drives each consumer's struct from a three-way select of the contexts by that register, so a struct shows the context that its select named in the cycle before. A consumer drives its select from a register of its own. No path therefore runs from a select through ``inu_csr`` back to a consumer, and the choice of a frame's context is made once per consumer. A context does not change while its frame holds it, and a frame holds its context until its end of frame has left the output and its reference writes are answered, so a consumer reads its struct straight from the port for as long as it works on the frame and keeps no copy. ``inu_rx`` ingress latches width, height and stagger at its grant, once for the long frame in progress and once for the short one, because its two exposures work on different frames and the grant is the only time it sees them.
+
+A consumer points its select at a frame's context when that frame's first beat reaches its input, and holds the beat until the struct shows the new context. Where the stages behind the input still work on the previous frame and read settings, the consumer either lets them drain before it switches, or keeps a copy of the few fields that those stages read, or takes a second select for them. Each unit's section of its RTL says which, and the stall that a frame start costs. Settings that a stage needs before the struct can show them (the ingress checks of the first line) come from the grant, as above.
+
+The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms the 64 products of the four classes and the 16 range entries once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table is built at the frame's start, before the frame's first window needs it, with the first beat held at the input while it is built.
 
 Ingress and pairing
 -------------------

@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/inu_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // The stand-in models of the PDK's RAM macros sit in one file, one module per macro.
 lint_off -rule DECLFILENAME -file "*/fakeram_models.sv"
+// Interim while the units move to their own settings ports: the top carries ports not yet read.
+lint_off -rule UNUSEDSIGNAL -file "*/inu_top.sv"

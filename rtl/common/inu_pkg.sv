@@ -113,6 +113,172 @@ package inu_pkg;
 
   typedef inu_cfg_t [CtxN-1:0] inu_ctx_arr_t;
 
+  // SETTINGS OF ONE CONSUMER
+  // inu_csr keeps the pending set and the three contexts. Every other unit reads only its own
+  // fields, of the context that its select names, through one port struct per consumer.
+
+  // What a context grant commits now (inu_rx ingress)
+  typedef struct packed {
+    logic [ColW-1:0] width;
+    logic [RowW-1:0] height;
+    logic [6:0] stagger;
+  } inu_alloc_cfg_t;
+
+  // Frame geometry (inu_stg ring reader and join)
+  typedef struct packed {
+    logic [ColW-1:0] width;
+    logic [RowW-1:0] height;
+  } inu_geom_cfg_t;
+
+  // Black level and linearization (inu_rx conditioning)
+  typedef struct packed {
+    logic [RawW-1:0] black_l;
+    logic [RawW-1:0] black_s;
+    logic [RawW-1:0] clip_l;
+    logic [Knots-1:0][LinW-1:0] pwl_l;
+    logic [Knots-1:0][LinW-1:0] pwl_s;
+  } inu_cond_cfg_t;
+
+  typedef struct packed {
+    logic [ColW-1:0] width;
+    logic [12:0] ratio;
+    logic [17:0] ratio_sq;
+    logic [LinW-1:0] knee;
+    logic [3:0] knee_log2;
+    logic [15:0] noise_a_l;
+    logic [15:0] noise_a_s;
+    logic [15:0] noise_b_l;
+    logic [15:0] noise_b_s;
+    logic [LutN-1:0][WgtW-1:0] ghost_lut;
+  } inu_mrg_cfg_t;
+
+  typedef struct packed {
+    logic [ColW-1:0] width;
+    logic [RowW-1:0] height;
+    logic tnr_en;
+    logic [15:0] comp_g;
+    logic [23:0] comp_o;
+    logic [14:0] comp_c0;
+    logic [23:0] comp_ginv;
+    logic [CodeW-1:0] nr_cknee;
+    logic [7:0] nr_cslope;
+    logic signed [7:0] tnr_dx;
+    logic signed [7:0] tnr_dy;
+    logic [11:0] tnr_scale_lo;
+    logic [11:0] tnr_scale_hi;
+    logic [LutN-1:0][WgtW-1:0] blend_lut;
+    logic [BurstAddrW-1:0] ref_base_a;
+    logic [BurstAddrW-1:0] ref_base_b;
+  } inu_tnr_cfg_t;
+
+  typedef struct packed {
+    logic snr_en;
+    logic green_odd;
+    logic [23:0] comp_o;
+    logic [14:0] comp_c0;
+    logic [23:0] comp_ginv;
+    logic [CodeW-1:0] nr_cknee;
+    logic [7:0] nr_cslope;
+    logic [11:0] snr_scale_lo;
+    logic [11:0] snr_scale_hi;
+    logic [3:0][7:0] snr_sw;
+    logic [LutN-1:0][7:0] snr_rw;
+  } inu_snr_cfg_t;
+
+  typedef struct packed {
+    logic green_odd;
+    logic [8:0] hist_offset;
+    logic [11:0] zone_w;
+    logic [11:0] zone_h;
+  } inu_stat_cfg_t;
+
+  // Consumers that select a context, one select input of inu_csr each
+  localparam int unsigned CfgSelCond = 0;
+  localparam int unsigned CfgSelStgRd = 1;
+  localparam int unsigned CfgSelStgJoin = 2;
+  localparam int unsigned CfgSelMrg = 3;
+  localparam int unsigned CfgSelTnr = 4;
+  localparam int unsigned CfgSelSnr = 5;
+  localparam int unsigned CfgSelStat = 6;
+  localparam int unsigned CfgSelN = 7;
+
+  // Each consumer reads part of the set, so the rest of the argument is unused by design.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic inu_alloc_cfg_t alloc_fields(input inu_cfg_t c);
+    return '{width: c.width, height: c.height, stagger: c.stagger};
+  endfunction
+
+  function automatic inu_geom_cfg_t geom_fields(input inu_cfg_t c);
+    return '{width: c.width, height: c.height};
+  endfunction
+
+  function automatic inu_cond_cfg_t cond_fields(input inu_cfg_t c);
+    return '{black_l: c.black_l, black_s: c.black_s, clip_l: c.clip_l, pwl_l: c.pwl_l,
+             pwl_s: c.pwl_s};
+  endfunction
+
+  function automatic inu_mrg_cfg_t mrg_fields(input inu_cfg_t c);
+    return '{
+        width: c.width,
+        ratio: c.ratio,
+        ratio_sq: c.ratio_sq,
+        knee: c.knee,
+        knee_log2: c.knee_log2,
+        noise_a_l: c.noise_a_l,
+        noise_a_s: c.noise_a_s,
+        noise_b_l: c.noise_b_l,
+        noise_b_s: c.noise_b_s,
+        ghost_lut: c.ghost_lut
+    };
+  endfunction
+
+  function automatic inu_tnr_cfg_t tnr_fields(input inu_cfg_t c);
+    return '{
+        width: c.width,
+        height: c.height,
+        tnr_en: c.tnr_en,
+        comp_g: c.comp_g,
+        comp_o: c.comp_o,
+        comp_c0: c.comp_c0,
+        comp_ginv: c.comp_ginv,
+        nr_cknee: c.nr_cknee,
+        nr_cslope: c.nr_cslope,
+        tnr_dx: c.tnr_dx,
+        tnr_dy: c.tnr_dy,
+        tnr_scale_lo: c.tnr_scale_lo,
+        tnr_scale_hi: c.tnr_scale_hi,
+        blend_lut: c.blend_lut,
+        ref_base_a: c.ref_base_a,
+        ref_base_b: c.ref_base_b
+    };
+  endfunction
+
+  function automatic inu_snr_cfg_t snr_fields(input inu_cfg_t c);
+    return '{
+        snr_en: c.snr_en,
+        green_odd: c.green_odd,
+        comp_o: c.comp_o,
+        comp_c0: c.comp_c0,
+        comp_ginv: c.comp_ginv,
+        nr_cknee: c.nr_cknee,
+        nr_cslope: c.nr_cslope,
+        snr_scale_lo: c.snr_scale_lo,
+        snr_scale_hi: c.snr_scale_hi,
+        snr_sw: c.snr_sw,
+        snr_rw: c.snr_rw
+    };
+  endfunction
+
+  function automatic inu_stat_cfg_t stat_fields(input inu_cfg_t c);
+    return '{
+        green_odd: c.green_odd,
+        hist_offset: c.hist_offset,
+        zone_w: c.zone_w,
+        zone_h: c.zone_h
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // BEATS ON THE PIXEL PATH (two horizontally adjacent pixels)
 
   // One exposure at ingress (inu_rx to inu_stg)

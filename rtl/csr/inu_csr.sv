@@ -24,6 +24,17 @@ module inu_csr
     output logic                          enable_o,
     output logic         [BurstAddrW-1:0] ring_base_o,
     output inu_ctx_arr_t                  ctx_cfg_o,
+    output inu_alloc_cfg_t                alloc_cfg_o,  // fields that a grant commits now
+
+    // settings of each consumer, from the context its select named in the cycle before
+    input  logic           [CfgSelN-1:0][CtxW-1:0] cfg_sel_i,
+    output inu_cond_cfg_t                       cond_cfg_o,
+    output inu_geom_cfg_t                       stg_rd_cfg_o,
+    output inu_geom_cfg_t                       stg_join_cfg_o,
+    output inu_mrg_cfg_t                        mrg_cfg_o,
+    output inu_tnr_cfg_t                        tnr_cfg_o,
+    output inu_snr_cfg_t                        snr_cfg_o,
+    output inu_stat_cfg_t                       stat_cfg_o,
 
     // contexts
     input  logic                               ctx_alloc_i,
@@ -274,6 +285,31 @@ module inu_csr
       .sfifo_level_i    (sfifo_level_i),
       .irq_o            (irq_o)
   );
+
+  // SETTINGS OF EACH CONSUMER
+  // The selects are registered here, so no path runs from a select input to a settings output.
+  logic [CfgSelN-1:0][CtxW-1:0] sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+    end else begin
+      sel_q <= cfg_sel_i;
+    end
+  end
+
+  assign alloc_cfg_o = alloc_fields(fresh_cfg);
+  assign cond_cfg_o = cond_fields(ctx_cfg_o[sel_q[CfgSelCond]]);
+  assign stg_rd_cfg_o = geom_fields(ctx_cfg_o[sel_q[CfgSelStgRd]]);
+  assign stg_join_cfg_o = geom_fields(ctx_cfg_o[sel_q[CfgSelStgJoin]]);
+  assign mrg_cfg_o = mrg_fields(ctx_cfg_o[sel_q[CfgSelMrg]]);
+  assign tnr_cfg_o = tnr_fields(ctx_cfg_o[sel_q[CfgSelTnr]]);
+  assign snr_cfg_o = snr_fields(ctx_cfg_o[sel_q[CfgSelSnr]]);
+  assign stat_cfg_o = stat_fields(ctx_cfg_o[sel_q[CfgSelStat]]);
+
+  for (genvar k = 0; k < CfgSelN; k++) begin : g_sel_check
+    `INU_ASSERT(sel_range, cfg_sel_i[k] < CtxW'(CtxN))
+  end
 
   // ZONE AVERAGE
   inu_csr_div #(

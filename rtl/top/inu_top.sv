@@ -98,6 +98,15 @@ module inu_top
   logic [HoldN-1:0][CtxW-1:0] hold_rel_ctx;
   inu_err_evt_t [2:0] err_evt;
   logic nocontext;
+  inu_alloc_cfg_t alloc_cfg;
+  logic [CfgSelN-1:0][CtxW-1:0] cfg_sel;
+  inu_cond_cfg_t cond_cfg;
+  inu_geom_cfg_t stg_rd_cfg;
+  inu_geom_cfg_t stg_join_cfg;
+  inu_mrg_cfg_t mrg_cfg;
+  inu_tnr_cfg_t tnr_cfg;
+  inu_snr_cfg_t snr_cfg;
+  inu_stat_cfg_t stat_cfg;
 
   // PIXEL LINKS
   logic lng_valid;
@@ -374,6 +383,15 @@ module inu_top
       .enable_o         (enable),
       .ring_base_o      (ring_base),
       .ctx_cfg_o        (ctx_cfg),
+      .alloc_cfg_o      (alloc_cfg),
+      .cfg_sel_i        (cfg_sel),
+      .cond_cfg_o       (cond_cfg),
+      .stg_rd_cfg_o     (stg_rd_cfg),
+      .stg_join_cfg_o   (stg_join_cfg),
+      .mrg_cfg_o        (mrg_cfg),
+      .tnr_cfg_o        (tnr_cfg),
+      .snr_cfg_o        (snr_cfg),
+      .stat_cfg_o       (stat_cfg),
       .ctx_alloc_i      (ctx_alloc),
       .ctx_alloc_ok_o   (ctx_alloc_ok),
       .ctx_alloc_idx_o  (ctx_alloc_idx),
@@ -399,6 +417,9 @@ module inu_top
       .sfifo_level_i    (sfifo_level),
       .irq_o            (irq_o)
   );
+
+  // Consumers not yet on their own settings ports select context 0
+  assign cfg_sel = '0;
 
   // OUTPUT STREAM
   assign m_axis_tvalid_o = out_valid;
