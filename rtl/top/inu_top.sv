@@ -419,7 +419,13 @@ module inu_top
   );
 
   // Consumers not yet on their own settings ports select context 0
-  assign cfg_sel = '0;
+  assign cfg_sel[CfgSelCond] = '0;
+  assign cfg_sel[CfgSelStgRd] = '0;
+  assign cfg_sel[CfgSelStgJoin] = '0;
+  assign cfg_sel[CfgSelMrg] = '0;
+  assign cfg_sel[CfgSelTnr] = '0;
+  assign cfg_sel[CfgSelSnr] = '0;
+  assign cfg_sel[CfgSelStat] = '0;
 
   // OUTPUT STREAM
   assign m_axis_tvalid_o = out_valid;
