@@ -23,11 +23,14 @@ check-flow:
 
 synth: check-flow
 	mkdir -p $(WORK)
+	REPO_ROOT=$(ROOT) PATHS_OUT=$(WORK)/port_paths.txt UNITS="$(UNITS)" \
+	  yosys -q -c $(ROOT)/syn/port_paths.tcl
 	$(call ORFS,inu_top) synth
 	LIBS="$$($(call ORFS,inu_top) print-LIB_FILES | sed -n 's/^LIB_FILES *[:=] *//p')" \
 	  NETLIST=$(RESULTS)/1_2_yosys.v SDC=$(ROOT)/syn/constraint.sdc \
 	  sta -no_init -exit $(ROOT)/syn/sta.tcl | tee $(WORK)/sta.log
-	python3 $(ROOT)/syn/report.py synth $(REPORTS)/synth_stat.txt $(WORK)/sta.log
+	python3 $(ROOT)/syn/report.py synth $(REPORTS)/synth_stat.txt $(WORK)/sta.log \
+	  $(WORK)/port_paths.txt $(ROOT)/doc/architecture.rst
 
 # Each unit as its own top to a routed layout, then the timing of both corners; all eight
 # units without UNIT

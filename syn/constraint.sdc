@@ -1,18 +1,23 @@
 # One clock for pixels, AXI and APB
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+# Hold is checked on one edge, so cycle-to-cycle jitter does not enter it: skew and margin only
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Ports are registered on both sides by their neighbours: budget 40% of the period outside
 # The port delays count from the clock at one of our own registers, because the neighbours'
 # registers hang on the same clock tree. Counted from the ideal edge at the port, every input
 # would need the whole insertion delay in hold buffers once the tree is built.
+# The minimum is the fastest clock-to-output delay of the library's flip-flops at the BC corner
+# (DFFHQNx1, 32.2 ps at the smallest slew and load), because every port of a unit is driven by
+# or drives a flip-flop of its neighbour on the same clock tree.
 set in_ports [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set ref_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
 set_input_delay -clock clk -reference_pin $ref_pin -max 880 $in_ports
-set_input_delay -clock clk -reference_pin $ref_pin -min 20 $in_ports
+set_input_delay -clock clk -reference_pin $ref_pin -min 32 $in_ports
 set_output_delay -clock clk -reference_pin $ref_pin -max 880 [all_outputs]
-set_output_delay -clock clk -reference_pin $ref_pin -min 20 [all_outputs]
+set_output_delay -clock clk -reference_pin $ref_pin -min 32 [all_outputs]
 
 # The reset enters a two-stage synchronizer, so its arrival time is not timed.
 set_false_path -from [get_ports rst_ni]

@@ -157,9 +157,45 @@ def parse_sta(text):
     return float(match.group(1)), float(tns.group(1))
 
 
-def synth(stat_path, sta_path):
+def parse_paths(text):
+    """Port bits and input-to-output paths of each unit, from syn/port_paths.tcl."""
+    ports = {}
+    paths = {unit: set() for unit in UNITS}
+    for line in text.splitlines():
+        fields = line.split()
+        if len(fields) == 4 and fields[0] == "ports" and fields[1] in UNITS:
+            ports[fields[1]] = (int(fields[2]), int(fields[3]))
+        elif len(fields) == 4 and fields[0] == "path" and fields[1] in UNITS:
+            paths[fields[1]].add((fields[2], fields[3]))
+        else:
+            fail(f"unparsed line in the port-path report: {line!r}")
+    missing = [unit for unit in UNITS if unit not in ports]
+    if missing:
+        fail(f"no port count for {', '.join(missing)} in the port-path report")
+    return ports, paths
+
+
+def listed_paths(text):
+    """The paths that the architecture note lists under Paths through a unit."""
+    section = re.search(r"^Paths through a unit\n-+\n(.*?)(?=^\S.*\n[-=]{3,}\n|\Z)", text,
+                        re.M | re.S)
+    if not section:
+        fail("no section Paths through a unit in the architecture note")
+    rows = re.findall(r"^   \* - ``(inu_\w+)``\n     - ``(\w+)``\n     - ``(\w+)``$",
+                      section.group(1), re.M)
+    listed = {unit: set() for unit in UNITS}
+    for unit, source, sink in rows:
+        if unit not in listed:
+            fail(f"unknown unit {unit} in the listed paths")
+        listed[unit].add((source, sink))
+    return listed
+
+
+def synth(stat_path, sta_path, paths_path, arch_path):
     total, units = parse_stat(read(stat_path))
     slack, tns = parse_sta(read(sta_path))
+    ports, paths = parse_paths(read(paths_path))
+    listed = listed_paths(read(arch_path))
 
     if not total["macros"]:
         fail("no RAM macros in the netlist")
@@ -184,11 +220,24 @@ def synth(stat_path, sta_path):
 
     print()
     print(f"{'unit':<10} {'cells':>8} {'flops':>7} {'macros':>6} {'macro bits':>10} "
-          f"{'std um2':>9} {'macro um2':>10}")
+          f"{'std um2':>9} {'macro um2':>10} {'in bits':>7} {'out bits':>8} {'paths':>5} "
+          f"{'listed':>6}")
+    paths_ok = True
     for name, unit in units.items():
-        print(f"{name:<10} {unit['cells']:>8} {unit['flops']:>7} {unit['macro_count']:>6} "
-              f"{unit['macro_bits']:>10} {unit['std_area']:>9.1f} {unit['macro_area']:>10.1f}")
-    return 0 if storage <= TARGET_KBIT and slack >= 0.0 else 1
+        line = (f"{name:<10} {unit['cells']:>8} {unit['flops']:>7} {unit['macro_count']:>6} "
+                f"{unit['macro_bits']:>10} {unit['std_area']:>9.1f} {unit['macro_area']:>10.1f}")
+        if name in ports:
+            line += (f" {ports[name][0]:>7} {ports[name][1]:>8} {len(paths[name]):>5} "
+                     f"{len(listed[name]):>6}")
+            paths_ok = paths_ok and paths[name] == listed[name]
+        print(line)
+    for name in UNITS:
+        for source, sink in sorted(paths[name] - listed[name]):
+            print(f"unlisted path in {name}: {source} -> {sink}")
+        for source, sink in sorted(listed[name] - paths[name]):
+            print(f"listed path not found in {name}: {source} -> {sink}")
+    print(f"input-to-output paths of the units: {'as listed' if paths_ok else 'MISSED'}")
+    return 0 if storage <= TARGET_KBIT and slack >= 0.0 and paths_ok else 1
 
 
 # LAYOUT
@@ -293,14 +342,15 @@ def pnr(work, units):
 
 def main():
     args = sys.argv[1:]
-    if len(args) == 3 and args[0] == "synth":
-        sys.exit(synth(args[1], args[2]))
+    if len(args) == 5 and args[0] == "synth":
+        sys.exit(synth(*args[1:]))
     if len(args) >= 3 and args[0] == "pnr":
         unknown = [unit for unit in args[2:] if unit not in UNITS]
         if unknown:
             fail(f"unknown units: {', '.join(unknown)}")
         sys.exit(pnr(args[1], args[2:]))
-    fail("usage: report.py synth synth_stat.txt sta.log | report.py pnr work_dir unit...")
+    fail("usage: report.py synth synth_stat.txt sta.log port_paths.txt architecture.rst | "
+         "report.py pnr work_dir unit...")
 
 
 if __name__ == "__main__":
