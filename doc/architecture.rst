@@ -132,9 +132,11 @@ Every consumer of settings gets its own fields of one context through a packed s
      - ``inu_stat_cfg_t``
      - ``CfgSelStat``
 
-``inu_csr`` registers every select and drives each consumer's struct from a three-way select of the contexts by that register, so a struct shows the context that its select named in the cycle before. A consumer drives its select from a register of its own. No path therefore runs from a select through ``inu_csr`` back to a consumer, and the choice of a frame's context is made once per consumer. A context does not change while its frame holds it, and a frame holds its context until its end of frame has left the output and its reference writes are answered, so a consumer reads its struct straight from the port for as long as it works on the frame and keeps no copy. ``inu_rx`` ingress latches width, height and stagger at its grant, once for the long frame in progress and once for the short one, because its two exposures work on different frames and the grant is the only time it sees them.
+``inu_csr`` registers every select (reset to 0) and drives each consumer's struct from a three-way select of the contexts by that register, so a struct shows the context that its select named in the cycle before. A consumer drives its select from a register of its own, so it sees a new context two cycles after it decides to switch. No path runs from a select through ``inu_csr`` back to a consumer, and the choice of a frame's context is made once per consumer. A context does not change while its frame holds it, and a frame holds its context until its end of frame has left the output and its reference writes are answered, so a consumer reads its frame's settings straight from its struct and needs no copy of the register set. The per-buffer records of the temporal filter (the settings each reference buffer was written with) are part of the reference, not copies of settings, and stay.
 
-A consumer points its select at a frame's context when that frame's first beat reaches its input, and holds the beat until the struct shows the new context. Where the stages behind the input still work on the previous frame and read settings, the consumer either lets them drain before it switches, or keeps a copy of the few fields that those stages read, or takes a second select for them. Each unit's section of its RTL says which, and the stall that a frame start costs. Settings that a stage needs before the struct can show them (the ingress checks of the first line) come from the grant, as above.
+``inu_rx`` ingress latches width, height and stagger at its grant for the long frame in progress. A paired short frame takes its partner's geometry from the long side at pairing, never from the grant port, where a pending ``APPLY`` may already show the next set. A short frame without partner latches the grant port at its own grant.
+
+A consumer points its select at a frame's context when that frame's first beat is at its input and it owes the previous frame nothing more that reads settings (a cut line padded, a held last beat released), and it holds the beat until its struct shows the new context. Where the index does not change it need not wait. Work on the previous frame that lags the switch by a memory round trip cannot drain, so what it reads travels with it: the ring reader's descriptors carry the bursts of their line, and the temporal filter's reference write tags carry base, pitch and buffer. A stage that keeps something built from settings (the spatial filter's weight table) rebuilds it at every start of frame, even when the index is unchanged, because a context can be granted again with new contents. Each unit's RTL says which of its stages read settings behind the switch and how each gets them, and the stall that a frame start costs.
 
 The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms the 64 products of the four classes and the 16 range entries once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table is built at the frame's start, before the frame's first window needs it, with the first beat held at the input while it is built.
 
