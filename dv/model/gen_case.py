@@ -302,6 +302,8 @@ class Builder:
                 self.mem_faults_before_short(f, fr)
             if take_short and "stall" in fr and fr["stall"].get("line", 0) == n:
                 self.cmds.append(("T", int(fr["stall"]["cycles"])))
+            if take_short and n > 0:
+                self.run_actions([a for a in fr.get("during", []) if a["line"] == n])
 
             # line timing
             if line_cycles:
@@ -360,6 +362,13 @@ class Builder:
             else:
                 nl += 1
                 emitted_long[fl] = nl
+                if fl + 1 < count and frames[fl + 1].get("apply_after_long") == nl:
+                    # The next frame's settings go in between this frame's two starts of frame
+                    if short_started(fl) or programmed[fl + 1]:
+                        raise RuntimeError("apply_after_long of frame %d is not before the short start "
+                                           "of frame %d" % (fl + 1, fl))
+                    self.program(frames[fl + 1]["settings"])
+                    programmed[fl + 1] = True
                 early = [e for e in fr.get("early_short", []) if e["after_long"] == nl]
                 for e in early:
                     # A short start of frame cut to a few beats, ahead of the frame's own short
@@ -454,7 +463,10 @@ class Builder:
 
     def after_short(self, f, fr):
         self.idle(fr.get("gap_after", 0))
-        for action in fr.get("after", []):
+        self.run_actions(fr.get("after", []))
+
+    def run_actions(self, actions):
+        for action in actions:
             kind = action["kind"]
             if kind == "stats":
                 self.stats_check(action)
