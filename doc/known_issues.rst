@@ -48,6 +48,7 @@ Weaknesses
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (model check note, What the models leave out).
 - The DRAM layout checker compares only addresses in ``stall_overflow``, ``stall_mem_overflow`` and ``sfifo_peak_full``, because the reference model does not follow which lines an overflow drops. It matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in the ``inu_csr`` unit testbench, because the short FIFO level is not visible at the ports. Arbitration by least slack has no simulation check, because the ports show only the granted request, and only the ``inu_mem`` proof covers it.
+- ``stats_settings_b2b`` cannot show at the ports whether the next frame's first beat reaches the statistics tap within six cycles of the previous end of frame, the window of review case U5. On the RTL before the settings change the closest frames leave the output 44 cycles apart, and a frame with a long exposure follows at least 350 cycles after the frame before, which is close to one ring read latency of the case.
 - Clearing ``ENABLE`` in the middle of a frame is not run, because the case generator clears it only before a long start of frame.
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - Two rules that the model checks decide are written only in the model check note: reference reads start at the frame's start of frame at the temporal filter, and a buffer's write-response count restarts at the start of the frame that writes it.

@@ -46,6 +46,9 @@ Features and cases
    * - Register shadowing and contexts
      - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak)
      -
+   * - Settings of the previous frame still in use at a frame start: a mid-line cut followed by a ``WIDTH`` change, reference writes of a frame whose successor has moved ``WIDTH`` and both bases, statistics settings on frames that queue at the merge, ``APPLY`` between the two starts of frame of one frame, and frames that each find every context free (before and after a reset)
+     - ``cut_width_change``, ``ref_settings_b2b``, ``stats_settings_b2b``, ``apply_between_sof``, ``snr_weights_sparse``
+     -
    * - Geometry errors, cut and missing frames
      - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
      - ``frame_cut_then_good``
