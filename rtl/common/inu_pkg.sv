@@ -149,8 +149,10 @@ package inu_pkg;
     logic [15:0] noise_a_s;
     logic [15:0] noise_b_l;
     logic [15:0] noise_b_s;
-    logic [LutN-1:0][WgtW-1:0] ghost_lut;
   } inu_mrg_cfg_t;
+
+  // Ghost table, read at the end of the merge pipeline through a second select
+  typedef struct packed {logic [LutN-1:0][WgtW-1:0] ghost_lut;} inu_ghost_cfg_t;
 
   typedef struct packed {
     logic [ColW-1:0] width;
@@ -200,7 +202,8 @@ package inu_pkg;
   localparam int unsigned CfgSelTnr = 4;
   localparam int unsigned CfgSelSnr = 5;
   localparam int unsigned CfgSelStat = 6;
-  localparam int unsigned CfgSelN = 7;
+  localparam int unsigned CfgSelGhost = 7;
+  localparam int unsigned CfgSelN = 8;
 
   // Each consumer reads part of the set, so the rest of the argument is unused by design.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -227,9 +230,12 @@ package inu_pkg;
         noise_a_l: c.noise_a_l,
         noise_a_s: c.noise_a_s,
         noise_b_l: c.noise_b_l,
-        noise_b_s: c.noise_b_s,
-        ghost_lut: c.ghost_lut
+        noise_b_s: c.noise_b_s
     };
+  endfunction
+
+  function automatic inu_ghost_cfg_t ghost_fields(input inu_cfg_t c);
+    return '{ghost_lut: c.ghost_lut};
   endfunction
 
   function automatic inu_tnr_cfg_t tnr_fields(input inu_cfg_t c);

@@ -32,6 +32,7 @@ module inu_csr
     output inu_geom_cfg_t                       stg_rd_cfg_o,
     output inu_geom_cfg_t                       stg_join_cfg_o,
     output inu_mrg_cfg_t                        mrg_cfg_o,
+    output inu_ghost_cfg_t                      ghost_cfg_o,
     output inu_tnr_cfg_t                        tnr_cfg_o,
     output inu_snr_cfg_t                        snr_cfg_o,
     output inu_stat_cfg_t                       stat_cfg_o,
@@ -303,6 +304,7 @@ module inu_csr
   assign stg_rd_cfg_o = geom_fields(ctx_cfg_o[sel_q[CfgSelStgRd]]);
   assign stg_join_cfg_o = geom_fields(ctx_cfg_o[sel_q[CfgSelStgJoin]]);
   assign mrg_cfg_o = mrg_fields(ctx_cfg_o[sel_q[CfgSelMrg]]);
+  assign ghost_cfg_o = ghost_fields(ctx_cfg_o[sel_q[CfgSelGhost]]);
   assign tnr_cfg_o = tnr_fields(ctx_cfg_o[sel_q[CfgSelTnr]]);
   assign snr_cfg_o = snr_fields(ctx_cfg_o[sel_q[CfgSelSnr]]);
   assign stat_cfg_o = stat_fields(ctx_cfg_o[sel_q[CfgSelStat]]);

@@ -13,9 +13,12 @@ module inu_mrg_window
     input  logic                       valid_i,
     input  logic                       sof_i,
     input  logic                       eol_i,
-    input  logic [ ColW-1:0]           width_i,  // for the line length check only
+    input  logic [ ColW-1:0]           width_i,       // for the line length check only
     input  logic [      1:0][     7:0] m_i,
     input  logic [PAY_W-1:0]           pay_i,
+    // beat that moves into the output register at the next enabled edge
+    output logic                       next_valid_o,
+    output logic [PAY_W-1:0]           next_pay_o,
     // beat with the sum of its six taps, three stages later
     output logic                       valid_o,
     output logic [      1:0][SumW-1:0] sum_o,
@@ -247,9 +250,11 @@ module inu_mrg_window
     end
   end
 
+  assign next_valid_o = emit;
+  assign next_pay_o = centre_pay_q;
   assign valid_o = valid_c_q;
-  assign sum_o   = sum_c_q;
-  assign pay_o   = pay_c_q;
+  assign sum_o = sum_c_q;
+  assign pay_o = pay_c_q;
 
   // ASSERTIONS
   // The join pads every line to WIDTH, so a line ends exactly at its last beat.

@@ -104,6 +104,7 @@ module inu_top
   inu_geom_cfg_t stg_rd_cfg;
   inu_geom_cfg_t stg_join_cfg;
   inu_mrg_cfg_t mrg_cfg;
+  inu_ghost_cfg_t ghost_cfg;
   inu_tnr_cfg_t tnr_cfg;
   inu_snr_cfg_t snr_cfg;
   inu_stat_cfg_t stat_cfg;
@@ -291,7 +292,10 @@ module inu_top
   ) u_mrg (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .ctx_cfg_i  (ctx_cfg),
+      .cfg_sel_o  (cfg_sel[CfgSelMrg]),
+      .cfg_i      (mrg_cfg),
+      .ghost_sel_o(cfg_sel[CfgSelGhost]),
+      .ghost_cfg_i(ghost_cfg),
       .lin_valid_i(lin_valid),
       .lin_i      (lin_beat),
       .lin_ready_o(lin_ready),
@@ -389,6 +393,7 @@ module inu_top
       .stg_rd_cfg_o     (stg_rd_cfg),
       .stg_join_cfg_o   (stg_join_cfg),
       .mrg_cfg_o        (mrg_cfg),
+      .ghost_cfg_o      (ghost_cfg),
       .tnr_cfg_o        (tnr_cfg),
       .snr_cfg_o        (snr_cfg),
       .stat_cfg_o       (stat_cfg),
@@ -422,7 +427,6 @@ module inu_top
   assign cfg_sel[CfgSelCond] = '0;
   assign cfg_sel[CfgSelStgRd] = '0;
   assign cfg_sel[CfgSelStgJoin] = '0;
-  assign cfg_sel[CfgSelMrg] = '0;
   assign cfg_sel[CfgSelTnr] = '0;
   assign cfg_sel[CfgSelSnr] = '0;
   assign cfg_sel[CfgSelStat] = '0;

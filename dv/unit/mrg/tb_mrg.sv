@@ -9,6 +9,12 @@ module tb_mrg;
   logic clk;
   logic rst_n;
   inu_ctx_arr_t ctx_cfg;
+  logic [CtxW-1:0] cfg_sel;
+  logic [CtxW-1:0] ghost_sel;
+  logic [CtxW-1:0] cfg_sel_q;
+  logic [CtxW-1:0] ghost_sel_q;
+  inu_mrg_cfg_t mrg_cfg;
+  inu_ghost_cfg_t ghost_cfg;
   logic lin_valid;
   inu_lin_beat_t lin_beat;
   logic lin_ready;
@@ -21,7 +27,10 @@ module tb_mrg;
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .ctx_cfg_i  (ctx_cfg),
+      .cfg_sel_o  (cfg_sel),
+      .cfg_i      (mrg_cfg),
+      .ghost_sel_o(ghost_sel),
+      .ghost_cfg_i(ghost_cfg),
       .lin_valid_i(lin_valid),
       .lin_i      (lin_beat),
       .lin_ready_o(lin_ready),
@@ -34,6 +43,20 @@ module tb_mrg;
     clk = 1'b0;
     forever #1 clk = ~clk;
   end
+
+  // SETTINGS PORTS, registered selects as in inu_csr
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_sel_q   <= '0;
+      ghost_sel_q <= '0;
+    end else begin
+      cfg_sel_q   <= cfg_sel;
+      ghost_sel_q <= ghost_sel;
+    end
+  end
+
+  assign mrg_cfg   = mrg_fields(ctx_cfg[cfg_sel_q]);
+  assign ghost_cfg = ghost_fields(ctx_cfg[ghost_sel_q]);
 
   // EXPECTED BEATS
   typedef struct {
