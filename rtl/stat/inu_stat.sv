@@ -4,7 +4,8 @@ module inu_stat
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    input  inu_ctx_arr_t             ctx_cfg_i,
+    output logic          [CtxW-1:0] cfg_sel_o,
+    input  inu_stat_cfg_t            cfg_i,
     input  inu_err_t      [CtxN-1:0] ctx_err_i,
     input  logic                     tap_valid_i,
     input  inu_pix_beat_t            tap_i,
@@ -75,6 +76,23 @@ module inu_stat
   assign bank_o = pub_bank_q;
   assign bank_err_o = pub_err_q;
 
+  // SELECT
+  // A frame's settings show on cfg_i two cycles after its start of frame passes the tap, when
+  // that beat is in the pixel register and its next beat at the earliest in the beat register.
+  // So the beat register reads settings only for beats after the first, and the pixel
+  // register reads the rest.
+  logic [CtxW-1:0] sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+    end else if (tap_valid_i && tap_i.sof) begin
+      sel_q <= tap_i.ctx;
+    end
+  end
+
+  assign cfg_sel_o = sel_q;
+
   // BEAT REGISTER
   logic b_valid_q;
   inu_pix_beat_t b_beat_q;
@@ -94,36 +112,33 @@ module inu_stat
   end
 
   // GREEN PIXEL AND ZONE
-  // Zone column and row come from counters that step by the zone size, with no divider.
-  logic green_odd;
-  logic [8:0] hist_offset;
-  logic [11:0] zone_w;
-  logic [11:0] zone_h;
+  // Zone column and row come from counters that step by the zone size, with no divider. The
+  // counters keep the position before the zone step and take the step at the next beat, so
+  // the first beat of a frame needs no zone size.
   logic row_odd_q;
-  logic [11:0] col_pos_q;
+  logic [12:0] col_pos_q;
   logic [3:0] zone_col_q;
   logic [11:0] row_pos_q;
   logic [3:0] zone_row_q;
   logic row_odd;
-  logic [11:0] col_pos;
+  logic col_step;
+  logic row_step;
+  logic [12:0] col_pos;
   logic [3:0] zone_col;
   logic [11:0] row_pos;
   logic [3:0] zone_row;
   logic green_sel;
-  logic [PixW-1:0] green;
   logic [7:0] zone;
 
-  assign green_odd = ctx_cfg_i[b_beat_q.ctx].green_odd;
-  assign hist_offset = ctx_cfg_i[b_beat_q.ctx].hist_offset;
-  assign zone_w = ctx_cfg_i[b_beat_q.ctx].zone_w;
-  assign zone_h = ctx_cfg_i[b_beat_q.ctx].zone_h;
   assign row_odd = b_beat_q.sof ? 1'b0 : row_odd_q;
-  assign col_pos = b_beat_q.sof ? '0 : col_pos_q;
-  assign zone_col = b_beat_q.sof ? '0 : zone_col_q;
-  assign row_pos = b_beat_q.sof ? '0 : row_pos_q;
-  assign zone_row = b_beat_q.sof ? '0 : zone_row_q;
-  assign green_sel = green_odd ^ row_odd;
-  assign green = b_beat_q.pix[green_sel];
+  assign col_step = !b_beat_q.sof && (col_pos_q >= 13'(cfg_i.zone_w)) &&
+      (zone_col_q < 4'(ZoneCols - 1));
+  assign row_step = !b_beat_q.sof && (row_pos_q >= cfg_i.zone_h) && (zone_row_q < 4'(ZoneRows - 1));
+  assign col_pos = (b_beat_q.sof || col_step) ? '0 : col_pos_q;
+  assign zone_col = b_beat_q.sof ? '0 : zone_col_q + 4'(col_step);
+  assign row_pos = (b_beat_q.sof || row_step) ? '0 : row_pos_q;
+  assign zone_row = b_beat_q.sof ? '0 : zone_row_q + 4'(row_step);
+  assign green_sel = b_beat_q.sof ? 1'b0 : (cfg_i.green_odd ^ row_odd);
   assign zone = {zone_row, zone_col};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,38 +149,32 @@ module inu_stat
       row_pos_q  <= '0;
       zone_row_q <= '0;
     end else if (b_valid_q) begin
+      zone_row_q <= zone_row;
       if (b_beat_q.eol) begin
         row_odd_q  <= !row_odd;
         col_pos_q  <= '0;
         zone_col_q <= '0;
-        zone_row_q <= zone_row;
         row_pos_q  <= row_pos + 1'b1;
-        if ((13'(row_pos) + 13'd1 >= 13'(zone_h)) && (zone_row < 4'(ZoneRows - 1))) begin
-          zone_row_q <= zone_row + 1'b1;
-          row_pos_q  <= '0;
-        end
       end else begin
         row_odd_q  <= row_odd;
-        row_pos_q  <= row_pos;
-        zone_row_q <= zone_row;
+        col_pos_q  <= col_pos + 13'd2;
         zone_col_q <= zone_col;
-        col_pos_q  <= col_pos + 12'd2;
-        if ((13'(col_pos) + 13'd2 >= 13'(zone_w)) && (zone_col < 4'(ZoneCols - 1))) begin
-          zone_col_q <= zone_col + 1'b1;
-          col_pos_q  <= '0;
-        end
+        row_pos_q  <= row_pos;
       end
     end
   end
 
   // PIXEL REGISTER
+  // A start of frame keeps both pixels in their own order, and its green is chosen here. Only
+  // the first value of a zone run takes that late choice, so no adder starts at cfg_i.
   logic p_valid_q;
   logic [PixW-1:0] p_green_q;
+  logic [PixW-1:0] p_other_q;
   logic [7:0] p_zone_q;
-  logic [8:0] p_offset_q;
   logic p_sof_q;
   logic p_eol_q;
   logic p_bank_q;
+  logic [PixW-1:0] p_green;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,13 +185,15 @@ module inu_stat
   end
 
   always_ff @(posedge clk_i) begin
-    p_green_q  <= green;
-    p_zone_q   <= zone;
-    p_offset_q <= hist_offset;
-    p_sof_q    <= b_beat_q.sof;
-    p_eol_q    <= b_beat_q.eol || b_beat_q.eof;
-    p_bank_q   <= b_bank_q;
+    p_green_q <= b_beat_q.pix[green_sel];
+    p_other_q <= b_beat_q.pix[!green_sel];
+    p_zone_q  <= zone;
+    p_sof_q   <= b_beat_q.sof;
+    p_eol_q   <= b_beat_q.eol || b_beat_q.eof;
+    p_bank_q  <= b_bank_q;
   end
+
+  assign p_green = (p_sof_q && cfg_i.green_odd) ? p_other_q : p_green_q;
 
   // READ PORT
   // A read samples the published bank as it stands after its request cycle, a publish in that
@@ -247,8 +258,8 @@ module inu_stat
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (p_valid_q),
-      .in_green_i (p_green_q),
-      .in_offset_i(p_offset_q),
+      .in_green_i (p_green),
+      .in_offset_i(cfg_i.hist_offset),
       .in_bank_i  (p_bank_q),
       .in_first_i (p_sof_q),
       .rd_issue_i (hist_issue),
@@ -258,19 +269,20 @@ module inu_stat
   );
 
   inu_stat_zone u_zone (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .in_valid_i(p_valid_q),
-      .in_green_i(p_green_q),
-      .in_zone_i (p_zone_q),
-      .in_sof_i  (p_sof_q),
-      .in_eol_i  (p_eol_q),
-      .in_bank_i (p_bank_q),
-      .rd_issue_i(zone_issue),
-      .rd_bank_i (rd_bank),
-      .rd_idx_i  (8'(rd_idx - 9'(HistN))),
-      .rd_sum_o  (zone_sum),
-      .rd_cnt_o  (zone_cnt)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (p_valid_q),
+      .in_green_i    (p_green_q),
+      .in_sof_green_i(p_green),
+      .in_zone_i     (p_zone_q),
+      .in_sof_i      (p_sof_q),
+      .in_eol_i      (p_eol_q),
+      .in_bank_i     (p_bank_q),
+      .rd_issue_i    (zone_issue),
+      .rd_bank_i     (rd_bank),
+      .rd_idx_i      (8'(rd_idx - 9'(HistN))),
+      .rd_sum_o      (zone_sum),
+      .rd_cnt_o      (zone_cnt)
   );
 
   always_comb begin
@@ -288,6 +300,10 @@ module inu_stat
   end
 
   `INU_ASSERT_KNOWN(tap_valid_known, tap_valid_i)
+  `INU_ASSERT(tap_ctx_legal, tap_valid_i && tap_i.sof |-> tap_i.ctx < CtxW'(CtxN))
+  // Stage 1 reads settings only for beats after the first of their frame, stage 2 for all.
+  `INU_ASSERT(beat_settings_own, b_valid_q && !b_beat_q.sof |-> $past(sel_q) == b_beat_q.ctx)
+  `INU_ASSERT(pixel_settings_own, p_valid_q |-> $past(sel_q) == $past(b_beat_q.ctx))
   `INU_ASSERT(read_single, rd_req_i |-> !rd_pend_q)
   `INU_ASSERT(read_range, rd_req_i |-> (rd_idx_i < 9'(HistN + ZoneCols * ZoneRows)))
   `INU_ASSERT(tail_before_publish, publish_o |-> (tail_q == '0))

@@ -7,6 +7,7 @@ module inu_stat_zone
     // one green pixel a beat
     input  logic            in_valid_i,
     input  logic [PixW-1:0] in_green_i,
+    input  logic [PixW-1:0] in_sof_green_i,  // green of a start of frame, which arrives late
     input  logic [     7:0] in_zone_i,
     input  logic            in_sof_i,
     input  logic            in_eol_i,
@@ -15,7 +16,7 @@ module inu_stat_zone
     input  logic            rd_issue_i,
     input  logic            rd_bank_i,
     input  logic [     7:0] rd_idx_i,
-    output logic [    43:0] rd_sum_o,    // one cycle after rd_issue_i
+    output logic [    43:0] rd_sum_o,        // one cycle after rd_issue_i
     output logic [    23:0] rd_cnt_o
 );
 
@@ -79,7 +80,7 @@ module inu_stat_zone
     if (in_valid_i) begin
       if (in_sof_i || !run_valid_q || run_closing_q || change) begin
         run_q.zone  <= in_zone_i;
-        run_q.total <= RunSumW'(in_green_i);
+        run_q.total <= RunSumW'(in_sof_i ? in_sof_green_i : in_green_i);
         run_q.count <= RunCountW'(1);
         run_q.bank  <= in_bank_i;
         run_q.first <= in_sof_i;

@@ -351,7 +351,8 @@ module inu_top
   inu_stat u_stat (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .ctx_cfg_i   (ctx_cfg),
+      .cfg_sel_o   (cfg_sel[CfgSelStat]),
+      .cfg_i       (stat_cfg),
       .ctx_err_i   (ctx_err),
       .tap_valid_i (mrg_valid && mrg_ready),
       .tap_i       (mrg_beat),
@@ -429,7 +430,6 @@ module inu_top
   assign cfg_sel[CfgSelStgJoin] = '0;
   assign cfg_sel[CfgSelTnr] = '0;
   assign cfg_sel[CfgSelSnr] = '0;
-  assign cfg_sel[CfgSelStat] = '0;
 
   // OUTPUT STREAM
   assign m_axis_tvalid_o = out_valid;

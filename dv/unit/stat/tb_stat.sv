@@ -37,6 +37,9 @@ module tb_stat;
 
   // DUT
   inu_ctx_arr_t ctx_cfg;
+  logic [CtxW-1:0] cfg_sel;
+  logic [CtxW-1:0] cfg_sel_q;
+  inu_stat_cfg_t stat_cfg;
   inu_err_t [CtxN-1:0] ctx_err;
   logic tap_valid;
   inu_pix_beat_t tap;
@@ -55,7 +58,8 @@ module tb_stat;
   inu_stat dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
-      .ctx_cfg_i   (ctx_cfg),
+      .cfg_sel_o   (cfg_sel),
+      .cfg_i       (stat_cfg),
       .ctx_err_i   (ctx_err),
       .tap_valid_i (tap_valid),
       .tap_i       (tap),
@@ -71,6 +75,17 @@ module tb_stat;
       .rd_sum_o    (rd_sum),
       .rd_cnt_o    (rd_cnt)
   );
+
+  // SETTINGS PORT, registered select as in inu_csr
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_sel_q <= '0;
+    end else begin
+      cfg_sel_q <= cfg_sel;
+    end
+  end
+
+  assign stat_cfg = stat_fields(ctx_cfg[cfg_sel_q]);
 
   // LOG2 IN Q5.4, written from the datapath note
   int ltab[32];
