@@ -122,6 +122,9 @@ Every consumer of settings gets its own fields of one context through a packed s
    * - ``inu_mrg``
      - ``inu_mrg_cfg_t``
      - ``CfgSelMrg``
+   * - ``inu_mrg`` blend
+     - ``inu_ghost_cfg_t`` (ghost table)
+     - ``CfgSelGhost``
    * - ``inu_tnr``
      - ``inu_tnr_cfg_t``
      - ``CfgSelTnr``
@@ -135,6 +138,8 @@ Every consumer of settings gets its own fields of one context through a packed s
 ``inu_csr`` registers every select and drives each consumer's struct from a three-way select of the contexts by that register, so a struct shows the context that its select named in the cycle before. A consumer drives its select from a register of its own. No path therefore runs from a select through ``inu_csr`` back to a consumer, and the choice of a frame's context is made once per consumer. A context does not change while its frame holds it, and a frame holds its context until its end of frame has left the output and its reference writes are answered, so a consumer reads its struct straight from the port for as long as it works on the frame and keeps no copy. ``inu_rx`` ingress latches width, height and stagger at its grant, once for the long frame in progress and once for the short one, because its two exposures work on different frames and the grant is the only time it sees them.
 
 A consumer points its select at a frame's context when that frame's first beat reaches its input, and holds the beat until the struct shows the new context. Where the stages behind the input still work on the previous frame and read settings, the consumer either lets them drain before it switches, or keeps a copy of the few fields that those stages read, or takes a second select for them. Each unit's section of its RTL says which, and the stall that a frame start costs. Settings that a stage needs before the struct can show them (the ingress checks of the first line) come from the grant, as above.
+
+``inu_mrg`` takes a second select for the ghost table, which its blend reads 17 registers behind the input, because the select costs four flip-flops where a copy would cost 144 and a drain about 17 cycles at every frame start. Its early fields are kept once, for stages 1 to 3, and a frame's first beat passes two front registers while they arrive, so it waits only behind a previous frame still in those stages, for at most two cycles. ``inu_stat`` never holds a beat, because it points its select at a start of frame as that beat passes the tap and reads settings in its second register, or already in its first for the later beats of the frame.
 
 The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms the 64 products of the four classes and the 16 range entries once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table is built at the frame's start, before the frame's first window needs it, with the first beat held at the input while it is built.
 
