@@ -122,6 +122,9 @@ Every consumer of settings gets its own fields of one context through a packed s
    * - ``inu_mrg``
      - ``inu_mrg_cfg_t``
      - ``CfgSelMrg``
+   * - ``inu_mrg`` blend
+     - ``inu_ghost_cfg_t`` (ghost table)
+     - ``CfgSelGhost``
    * - ``inu_tnr``
      - ``inu_tnr_cfg_t``
      - ``CfgSelTnr``
@@ -137,6 +140,8 @@ Every consumer of settings gets its own fields of one context through a packed s
 ``inu_rx`` ingress latches width, height and stagger at its grant for the long frame in progress. A paired short frame takes its partner's geometry from the long side at pairing, never from the grant port, where a pending ``APPLY`` may already show the next set. A short frame without partner latches the grant port at its own grant.
 
 A consumer points its select at a frame's context when that frame's first beat is at its input and it owes the previous frame nothing more that reads settings (a cut line padded, a held last beat released), and it holds the beat until its struct shows the new context. Where the index does not change it need not wait. Work on the previous frame that lags the switch by a memory round trip cannot drain, so what it reads travels with it: the ring reader's descriptors carry the bursts of their line, and the temporal filter's reference write tags carry base, pitch and buffer. A stage that keeps something built from settings (the spatial filter's weight table) rebuilds it at every start of frame, even when the index is unchanged, because a context can be granted again with new contents. Each unit's RTL says which of its stages read settings behind the switch and how each gets them, and the stall that a frame start costs.
+
+``inu_mrg`` takes a second select for the ghost table, which its blend reads 17 registers behind the input, because the select costs four flip-flops where a copy would cost 144 and a drain about 17 cycles at every frame start. Its early fields are kept once, for stages 1 to 3, and a frame's first beat passes two front registers while they arrive, so it waits only behind a previous frame still in those stages, for at most two cycles. ``inu_stat`` never holds a beat, because it points its select at a start of frame as that beat passes the tap and reads settings in its second register, or already in its first for the later beats of the frame.
 
 The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms the 64 products of the four classes and the 16 range entries once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table is built at the frame's start, before the frame's first window needs it, with the first beat held at the input while it is built.
 
