@@ -56,6 +56,7 @@ class ShortFrame:
         self.height = ctx.cfg["HEIGHT"]
         self.lines = []
         self.ended = False
+        self.lost = {}  # line -> beats kept of a line that lost its tail to an overflow
 
 
 class Exposure:
@@ -136,6 +137,8 @@ class Model:
         self.resets = []  # (outputs before the reset, tags of the frames it cut)
         self.cover = {}  # cover point -> frames that reached it
         self.dram = []  # ring lines and reference rows in the order the block must write them
+        self.drops = {}  # (exposure, frame tag) -> (line, beat) of every beat that found no room
+        self.taken = [0, 0]  # beats of each exposure that entered a line
 
     # RESET
     # Everything but the record of past outputs returns to its reset state. Frames whose short
@@ -146,8 +149,10 @@ class Model:
                 and self.ex[SHORT].frame.tag not in cut and not self.ex[SHORT].frame.ended:
             cut.append(self.ex[SHORT].frame.tag)
         keep = (self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram)
+        drops = self.drops
         Model.__init__(self, self.max_width, self.in_bits, self.max_stagger)
         self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram = keep
+        self.drops = drops
         self.resets.append((len(self.outputs), cut))
         self.dram.append(("Z",))
 
@@ -178,21 +183,24 @@ class Model:
     # EVENTS
     def run(self, events):
         for ev in events:
-            kind = ev[0]
-            if kind == "B":
-                self.beat(*ev[1:])
-            elif kind == "W":
-                self.apb_write(ev[1], ev[2])
-            elif kind == "FAULT":
-                self.mem_faults.setdefault(ev[1], []).append(ev[2:])
-            elif kind == "Z":
-                self.reset()
-            else:
-                self.on_event(ev)
+            self.run_one(ev)
         pending = [s.tag for s in self.shorts]
         if pending:
             raise ModelError("frames never completed at end of stimulus: %s" % pending)
         return self.outputs
+
+    def run_one(self, ev):
+        kind = ev[0]
+        if kind == "B":
+            self.beat(*ev[1:])
+        elif kind == "W":
+            self.apb_write(ev[1], ev[2])
+        elif kind == "FAULT":
+            self.mem_faults.setdefault(ev[1], []).append(ev[2:])
+        elif kind == "Z":
+            self.reset()
+        else:
+            self.on_event(ev)
 
     def on_event(self, ev):
         pass
@@ -219,7 +227,11 @@ class Model:
             f.ctx.record("GEOM_L" if dest == LONG else "GEOM_S", late=(dest == SHORT))
             ex.state = "drop"
             return
+        if (len(f.lines), len(ex.line)) in self.drops.get((dest, f.tag), ()):
+            self.overflow(dest, last)
+            return
         ex.line.append((d0, d1))
+        self.taken[dest] += 1
         if len(ex.line) == half:
             self.close_line(dest)
             if not last:
@@ -256,6 +268,41 @@ class Model:
         if len(f.lines) == f.height:
             f.closed = True
             self.drain()
+
+    # OVERFLOW
+    # The beat that finds no room and the rest of its line are dropped. A short line keeps its
+    # head and is padded, a long line becomes absent, and a line that lost its first beat ends
+    # that exposure's frame. Where a buffer fills depends on timing, so the drops are given.
+    def overflow(self, dest, last):
+        ex = self.ex[dest]
+        f = ex.frame
+        f.ctx.record("OVERFLOW")
+        if not ex.line:
+            ex.state = "drop"
+            if dest == SHORT:
+                f.ended = True
+            else:
+                f.closed = True
+            self.drain()
+            return
+        beats = ex.line
+        ex.line = []
+        if dest == SHORT:
+            f.lost[len(f.lines)] = len(beats)
+            beats = beats + [beats[-1]] * (f.width // 2 - len(beats))
+            f.lines.append(np.array(beats, np.int64).reshape(-1))
+        else:
+            f.lines.append(None)
+            self.dram.append(("ring_part", f.width, np.array(beats, np.int64).reshape(-1)))
+        ex.skip_to_last = not last
+        if len(f.lines) == f.height:
+            if dest == SHORT:
+                f.ended = True
+            else:
+                f.closed = True
+            self.drain()
+        elif dest == LONG and not f.paired and len(f.lines) > f.stagger + 2:
+            self.release(f)
 
     def end_frame(self, dest):
         ex = self.ex[dest]

@@ -217,6 +217,52 @@ def test_pairing_kept():
     assert m.err_cnt[missing] == 5 and m.err_cnt[geom_l] == 1
 
 
+def test_overflow():
+    m = im.Model(3840, 12, 64)
+    f = m.fields
+    values = f.reset()
+    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": 1}))
+    for addr in f.addrs_of(["WIDTH", "STAGGER"]):
+        m.apb_write(addr, f.word(values, addr))
+    m.apb_write(regs.ADDR["CTRL"], 3)
+    overflow = regs.ERR_BIT["OVERFLOW"]
+    m.drops = {(im.SHORT, 1): {(3, 5), (5, 0)}, (im.LONG, 2): {(4, 0)}, (im.LONG, 3): {(2, 7)}}
+
+    def line(dest, sof, value, tag):
+        for k in range(32):
+            v = value + k if dest == im.SHORT else value
+            m.beat(dest, v, v, int(sof and k == 0), int(k == 31), tag)
+
+    def frame(tag, long_value):
+        line(im.LONG, True, long_value, tag)
+        for y in range(8):
+            line(im.SHORT, y == 0, 20, tag)
+            if y + 1 < 8:
+                line(im.LONG, False, long_value, tag)
+
+    # a clipped long exposure shows the short exposure's padding at the output
+    frame(0, 4095)
+    frame(1, 4095)
+    assert [o.err for o in m.outputs] == ["0", "1"] and m.err_cnt[overflow] == 1
+    out = m.outputs[1].data
+    assert out.shape == (5, 64)
+    assert np.all(out[3, 10:] == out[3, 8]) and out[3, 8] != out[3, 6]
+    assert np.array_equal(out[4], m.outputs[0].data[4])
+
+    # the rest of a long frame, then the tail of one long line
+    frame(2, 100)
+    assert m.outputs[2].err == "1" and m.err_cnt[overflow] == 2
+    assert np.all(m.outputs[2].data[:4] == 1600) and np.all(m.outputs[2].data[4:, 0] == 320)
+    frame(3, 100)
+    frame(4, 100)
+    absent = [np.all(o.data[:, 0::2] < 1600, axis=1).tolist() for o in m.outputs[3:]]
+    assert absent == [[False, False, True] + [False] * 5, [False] * 8]
+    assert [o.err for o in m.outputs] == ["0", "1", "1", "1", "0"] and m.err_cnt[overflow] == 3
+    ring = [(r[0], len(r[2])) for r in m.dram if r[0].startswith("ring")]
+    assert ring[16:20] == [("ring", 64)] * 4 and ring[20] == ("ring", 64)
+    assert ring[22] == ("ring_part", 14) and len(ring) == 8 * 5 - 4
+
+
 def test_float_model():
     comp = (128, 16, 4, 131072)
     x = np.linspace(0, (1 << 20) - 1, 1000)
