@@ -199,7 +199,8 @@ def run_case(name, path, case, binary, build_reason, coverage, timeout):
     start = time.time()
     out = os.path.join(BUILD, "run", name)
     os.makedirs(out, exist_ok=True)
-    for stale in ("stim.txt", "expect.txt", "dram.txt", "out.txt", "sim.log", "coverage.dat", "run.log"):
+    for stale in ("stim.txt", "expect.txt", "dram.txt", "out.txt", "sim.log", "coverage.dat", "run.log",
+                  "in.txt", "out_first.txt", "drops.json"):
         if os.path.exists(os.path.join(out, stale)):
             os.remove(os.path.join(out, stale))
     log = os.path.join(out, "run.log")
@@ -214,34 +215,68 @@ def run_case(name, path, case, binary, build_reason, coverage, timeout):
     gen = os.path.join(MODEL, "gen_case.py")
     if not os.path.exists(gen):
         return fail("missing dv/model/gen_case.py")
-    code, text = run([sys.executable, gen, path, out], ROOT, log, timeout)
-    if code != 0:
-        return fail("gen_case " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
-    for need in ("stim.txt", "expect.txt", "dram.txt"):
-        if not os.path.exists(os.path.join(out, need)):
-            return fail(f"gen_case wrote no {need}")
 
-    seed = case.get("tb_seed", case.get("seed", 1))
-    cmd = [binary, f"+case_dir={out}", f"+seed={int(seed)}", "+verilator+quiet"] + TOP_RANDOM_RUN
-    cmd.append(f"+verilator+seed+{int(seed) % 0x7FFFFFFF + 1}")
-    if "max_cycles" in case:
-        cmd.append(f"+max_cycles={int(case['max_cycles'])}")
-    if coverage:
-        cmd.append(f"+verilator+coverage+file+{os.path.join(out, 'coverage.dat')}")
-    code, text = run(cmd, out, log, int(case.get("timeout_s", timeout)))
-    with open(os.path.join(out, "sim.log"), "w") as f:
-        f.write(text)
-    verdicts = [l for l in text.splitlines() if l.startswith("TEST PASSED") or l.startswith("TEST FAILED")]
-    if code is None:
-        return fail(f"simulation timed out after {int(case.get('timeout_s', timeout))} s")
-    if not verdicts:
-        return fail(f"no verdict (exit {code}): {first_error(text)}")
-    if verdicts[-1] != "TEST PASSED" or code != 0 or any(v.startswith("TEST FAILED") for v in verdicts):
-        bad = [v for v in verdicts if v.startswith("TEST FAILED")]
-        return fail((bad[0] if bad else f"exit {code}").replace("TEST FAILED: ", ""))
+    def generate(options):
+        code, text = run([sys.executable, gen, path, out] + options, ROOT, log, timeout)
+        if code != 0:
+            return "gen_case " + ("timed out" if code is None else f"exit {code}: {first_error(text)}")
+        for need in ("stim.txt", "expect.txt", "dram.txt"):
+            if not os.path.exists(os.path.join(out, need)):
+                return f"gen_case wrote no {need}"
+        return ""
+
+    def simulate():
+        seed = case.get("tb_seed", case.get("seed", 1))
+        cmd = [binary, f"+case_dir={out}", f"+seed={int(seed)}", "+verilator+quiet"] + TOP_RANDOM_RUN
+        cmd.append(f"+verilator+seed+{int(seed) % 0x7FFFFFFF + 1}")
+        if "max_cycles" in case:
+            cmd.append(f"+max_cycles={int(case['max_cycles'])}")
+        if coverage:
+            cmd.append(f"+verilator+coverage+file+{os.path.join(out, 'coverage.dat')}")
+        code, text = run(cmd, out, log, int(case.get("timeout_s", timeout)))
+        with open(os.path.join(out, "sim.log"), "w") as f:
+            f.write(text)
+        verdicts = [l for l in text.splitlines() if l.startswith("TEST PASSED") or l.startswith("TEST FAILED")]
+        if code is None:
+            return f"simulation timed out after {int(case.get('timeout_s', timeout))} s", text
+        if not verdicts:
+            return f"no verdict (exit {code}): {first_error(text)}", text
+        if verdicts[-1] != "TEST PASSED" or code != 0 or any(v.startswith("TEST FAILED") for v in verdicts):
+            bad = [v for v in verdicts if v.startswith("TEST FAILED")]
+            return (bad[0] if bad else f"exit {code}").replace("TEST FAILED: ", ""), text
+        return "", text
+
+    # An overflow case runs twice: the first run shows where beats were dropped, and the second
+    # compares everything against the model given those drops. Both runs must be the same cycle
+    # for cycle, which the output logs show.
+    overflow = "overflow" in case
+    error = generate(["--learn"] if overflow else [])
+    if error:
+        return fail(error)
+    error, text = simulate()
+    if error:
+        return fail(("first run: " if overflow else "") + error)
+    drops_note = ""
+    if overflow:
+        first = os.path.join(out, "out_first.txt")
+        os.replace(os.path.join(out, "out.txt"), first)
+        shutil.copy(first, os.path.join(out, "out.txt"))
+        code, text = run([sys.executable, os.path.join(MODEL, "overflow.py"), path, out], ROOT, log, timeout)
+        if code != 0:
+            return fail(("overflow timed out" if code is None else first_error(text)))
+        drops_note = "; ".join(l.strip() for l in text.splitlines() if l.startswith("overflow: drop"))
+        error = generate(["--drops", os.path.join(out, "drops.json")])
+        if error:
+            return fail(error)
+        error, text = simulate()
+        if error:
+            return fail("second run: " + error)
+        with open(first) as f1, open(os.path.join(out, "out.txt")) as f2:
+            if f1.read() != f2.read():
+                return fail("the second run of an overflow case differs from the first at the output")
 
     peak = re.search(r"APB read 0x018 = (\d+)", text)
-    note = f"SFIFO_PEAK {peak.group(1)}" if peak else ""
+    note = "; ".join(n for n in (f"SFIFO_PEAK {peak.group(1)}" if peak else "", drops_note) if n)
 
     kind = case.get("measure")
     if isinstance(kind, dict):

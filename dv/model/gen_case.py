@@ -665,8 +665,8 @@ def pack_words(pixels, bits):
 
 
 def layout_checked(case, frames):
-    """Whether the model knows every line and row the block writes. Overflow cases drop lines
-    at times the model does not follow, so they get the address checks only."""
+    """Whether the model knows every line and row the block writes. Cases whose counters come
+    from the case file, and the first run of an overflow case, get the address checks only."""
     if case.get("final", {}).get("counters"):
         return False
     return all(fr.get("expect", {}).get("mode", "exact") not in ("any", "struct") for fr in frames)
@@ -722,10 +722,10 @@ def cover_points(case, model, frames, b):
     return cover
 
 
-def generate(case, outdir, seed=None):
+def prepare(case, seed=None):
+    """The stimulus of a case and the events that the model takes from it."""
     b = Builder(case, seed)
     frames = b.build()
-    model = Runner(b.max_width, b.in_bits, b.max_stagger)
     events = []
     for c in b.cmds:
         if c[0] in ("B", "W", "FAULT", "SNAP", "Z"):
@@ -733,6 +733,37 @@ def generate(case, outdir, seed=None):
         elif c[0] == "X":
             events.append(("W", c[1], c[2]))
             events.append(("B", c[3], c[4], c[5], c[6], c[7], None))
+    return b, frames, events
+
+
+# OVERFLOW CASES
+# A case with an overflow entry runs twice. The first run compares the frames before the first
+# overflowing frame and only the addresses in DRAM, and its output shows where the beats were
+# dropped. The second run gives the model those drops and compares everything.
+def drops_of(entries):
+    drops = {}
+    for exp, tag, line, beat in entries:
+        dest = LONG if exp == "L" else SHORT
+        drops.setdefault((dest, int(tag)), set()).add((int(line), int(beat)))
+    return drops
+
+
+def learning_case(case, frames):
+    case = dict(case)
+    case["uncertain_counters"] = regs.ERR_NAMES + ["STAT_OVERRUN"]
+    first = min(case["overflow"]["frames"])
+    for tag in range(first, len(frames)):
+        frames[tag] = dict(frames[tag])
+        frames[tag]["expect"] = {"mode": "any", "err": "x"}
+    return case
+
+
+def generate(case, outdir, seed=None, drops=None, learn=False):
+    b, frames, events = prepare(case, seed)
+    if learn:
+        case = learning_case(case, frames)
+    model = Runner(b.max_width, b.in_bits, b.max_stagger)
+    model.drops = drops or {}
     outputs = model.run(events)
     cmds = expand_checks(b.cmds, model.snaps, case)
     os.makedirs(outdir, exist_ok=True)
@@ -762,13 +793,19 @@ def main():
     ap.add_argument("outdir")
     ap.add_argument("--seed", type=int)
     ap.add_argument("--params", action="store_true", help="print the build parameters and exit")
+    ap.add_argument("--learn", action="store_true", help="first run of an overflow case")
+    ap.add_argument("--drops", help="drops.json of an overflow case, for its second run")
     args = ap.parse_args()
     case = load_case(args.case)
     if args.params:
         build = case.get("build", {})
         print(build.get("MAX_WIDTH", 3840), build.get("IN_BITS", 12), build.get("MAX_STAGGER", 64))
         return 0
-    model, frames, b = generate(case, args.outdir, args.seed)
+    drops = None
+    if args.drops:
+        with open(args.drops) as f:
+            drops = drops_of(json.load(f)["drops"])
+    model, frames, b = generate(case, args.outdir, args.seed, drops, args.learn)
     print("%s: %d output frames, about %d input cycles" % (os.path.basename(args.case), len(model.outputs), b.cycle))
     return 0
 

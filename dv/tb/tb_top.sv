@@ -499,6 +499,16 @@ module tb_top
     end
   end
 
+  // INPUT LOG
+  // Every input beat with its cycle, from which the overflow check counts the short FIFO fill
+  int in_fd = 0;
+
+  always @(posedge clk) begin
+    if (in_fd != 0 && rst_n && s_axis_tvalid && s_axis_tready) begin
+      $fdisplay(in_fd, "%0d %0d %0d %0d", cycle, s_axis_tdest, s_axis_tuser, s_axis_tlast);
+    end
+  end
+
   // WATCHDOG AND FAILURE EXIT
   always @(posedge clk) begin
     if (cycle > max_cycles && error_count == 0) begin
@@ -523,6 +533,8 @@ module tb_top
         max_cycles = 3 * est_cycles + 500000;
       end
       u_sb.open_log({case_dir, "/out.txt"});
+      in_fd = $fopen({case_dir, "/in.txt"}, "w");
+      if (in_fd == 0) tb_fail($sformatf("cannot write %s/in.txt", case_dir));
       $display("tb_top: %0d commands, %0d expectation entries, watchdog at %0d cycles",
                cmds.size(), u_sb.exp_q.size(), max_cycles);
       repeat (InitResetCycles) @(posedge clk);
@@ -535,6 +547,7 @@ module tb_top
 
   final begin
     u_sb.close_log();
+    if (in_fd != 0) $fclose(in_fd);
     $display("tb_top: %0d cycles, %0d output beats, %0d input beats, %0d APB accesses (%0d wait states)",
              cycle, u_sb.beats_seen, u_stream.beats_sent, u_apb.accesses, u_apb.wait_states);
     u_mem.report();
