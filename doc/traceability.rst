@@ -39,14 +39,14 @@ Function
      - met
    * - Overflow is flagged, and the block recovers.
      - Interface: Input stream, Errors
-     - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full`` (``OVERFLOW`` counted, later frames exact), cover point ``overflow_recovered``.
+     - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``overflow_tnr_line``, ``overflow_dense_tnr`` (drops learned from a first run and bounded, then every output beat, DRAM byte and counter against the model), cover point ``overflow_recovered``.
      -
      - met
    * - The long exposure leads by 0 to ``MAX_STAGGER`` lines, set per frame. Its lines are packed at sensor width into a DRAM ring and read back in step with the matching short line.
      - Interface: Input stream, DRAM layout. Architecture: Stagger ring
      - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``regs_b2b`` (stagger changes every frame), ``max_stagger8_dense``, ``width_change_ring``, ``unit/stg``, ``unit/stg/gearbox``. The DRAM layout checker compares the address and packed contents of every ring write in every case.
      -
-     - met, but only addresses are compared in the three overflow cases
+     - met
    * - The temporal reference is kept in DRAM as 12-bit companded codes.
      - Datapath: Compander. Interface: DRAM layout
      - Every case with ``TNR_EN`` set (the stored codes are read back and expanded, output exact). The DRAM layout checker compares the address and packed contents of every reference write, and the rows of every reference read, with the layout. ``unit/tnr`` counts read and write bursts per frame against rows of 12 bits a pixel. ``unit/comp``.
@@ -370,4 +370,4 @@ Gaps
 - The bandwidth runs are two frames of 24 lines each, and the reference read stream runs only in the second frame.
 - Build parameters are tested at the ends of their ranges and at the default, not in between.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in ``unit/csr``, because the short FIFO level is not visible at the ports.
-- The DRAM layout checker compares only addresses in the three overflow cases, because the model does not follow which lines an overflow drops, and matches a reference read against every filtered frame since reset rather than the frame in progress.
+- The DRAM layout checker matches a reference read against every filtered frame since reset rather than the frame in progress.

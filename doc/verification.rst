@@ -70,7 +70,19 @@ The model lists, in the order the block must write them, every ring line that th
 - Every reference read must fall in a row that a filtered frame reads at its offset, and every burst that the model needs for an output row must be read. The checker does not know which frame is in progress, so a read is matched against every filtered frame between two resets, and a stray read of a bypassed frame passes where another frame reads the same row of the same buffer.
 - A ring read must name a slot holding a checked line and a burst below that line's count.
 
-Cases that overflow lose lines at times the model does not follow (the frames expected as ``any`` and the counter values given in the case file), so there the file carries no contents and only the addresses are checked. A reference write then needs only to fall within ``HEIGHT`` rows of a buffer that some frame writes. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.
+Cases whose counters come from the case file carry no contents, and only the addresses are checked. A reference write then needs only to fall within ``HEIGHT`` rows of a buffer that some frame writes.
+
+Overflow cases
+--------------
+
+Where a buffer first fills depends on timing that the model does not have, so the model takes the drops as given: the exposure, frame, line and beat of every beat that found no room. A case with an ``overflow`` entry (the frames that may overflow, the ``OVERFLOW`` count, optionally a ``backlog`` and the expected kinds of drop) runs twice on the same stimulus:
+
+- The first run compares the frames before the first overflowing frame and the DRAM addresses, and logs every input and output beat with its cycle.
+- ``overflow.py`` compares the logged output with the model frame by frame. At each departure it tries single drops at the start of that line and the two lines on either side, of either exposure, and the tails of those lines, each replayed from a copy of the model, and keeps the drop that moves the departure furthest, until the whole output matches. A departure in a frame that the case does not name, or one that no drop explains, fails.
+- Each short drop is checked against the FIFO. The short beats taken in, less the beats taken at the output by that cycle, must reach ``MAX_WIDTH`` - 1, and with a ``backlog`` they must not pass ``MAX_WIDTH`` - 1 plus the backlog.
+- The second run gives the model those drops and compares every output beat, every DRAM byte and every counter. Its output log must equal that of the first run cycle for cycle.
+
+A wrong drop fails the second run. We gave second runs wrong drops by hand, on copies of their run folders: ``stall_overflow`` with its frame ended one line early, one line late, or padded from one beat early, ``overflow_tnr_line`` with its frame ended after the padded line or with no drop at all, ``stall_mem_overflow`` with one long line fewer dropped, and ``overflow_dense_tnr`` with one long line more dropped or only a tail dropped. Each failed at the first differing output beat or ring byte, and the learned drops passed. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.
 
 The testbench writes every output beat to ``out.txt`` as ``cycle data user last`` for the target measurements.
 
