@@ -52,7 +52,7 @@ Weaknesses
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - Two rules that the model checks decide are written only in the model check note: reference reads start at the frame's start of frame at the temporal filter, and a buffer's write-response count restarts at the start of the frame that writes it.
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
-- In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. Dense 64-pixel cases with the temporal filter on and the memory at 90% on the default and the (1280, 10, 8) builds gave no overflow with frames at least 2,000 cycles apart, and lost a frame to ``MISSING`` at the 1,300-cycle minimum (the context hold time above). ``overflow_dense_tnr`` reconstructs the outcome by holding the memory at 10% for one frame: the rest of that long frame is dropped from line 3, and the block follows the Errors section exactly there (output, DRAM and counters). A long exposure absent from the middle of a line has not been seen again, and the original case stays unexplained.
+- In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. Dense 64-pixel cases with the temporal filter on and the memory at 90% on the default and the (1280, 10, 8) builds gave no overflow with frames at least 2,000 cycles apart, and lost a frame to ``MISSING`` at the 1,300-cycle minimum period (see the context hold time below). ``overflow_dense_tnr`` reconstructs the outcome by holding the memory at 10% for one frame: the rest of that long frame is dropped from line 3, and the block follows the Errors section exactly there (output, DRAM and counters). A long exposure absent from the middle of a line has not been seen again, and the original case stays unexplained.
 - The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified.
 - The model writes every long line of a short frame that ended early to the ring. The interface note (Errors, Overflow) discards the lines that arrive after the join has finished the short frame, which no case reaches, because in every overflow case the long frame ends first.
 - A frame cut to one line with ``SNR_EN`` set stops the reference model (no row of the same parity exists for the spatial filter's clamp when a frame has one row). The datapath note's clamp rule leaves that case open as well.
