@@ -125,7 +125,7 @@ Write-back and code. Every output pixel of the filter also carries ``c = C(y)`` 
 Spatial filter
 --------------
 
-With ``SNR_EN`` = 0 the output is the input, with no delay. With ``SNR_EN`` = 1, pixel (x, y) with centre code c0 uses nine same-colour taps at column offsets i and row offsets j in {-2, 0, 2}, and a green pixel adds the four diagonal greens at (±1, ±1). A tap's coordinates are moved inside the frame with ``cl`` of the temporal filter, using W and the number of lines H that the frame actually has, which keeps its colour. Tap classes index ``SNR_SW``: centre (0), axial (1), diagonal at ±2 (2) and green diagonal (3). For each tap k with code ck::
+With ``SNR_EN`` = 0 the output is the input, with no delay. With ``SNR_EN`` = 1, pixel (x, y) with centre code c0 uses nine same-colour taps at column offsets i and row offsets j in {-2, 0, 2}, and a green pixel adds the four diagonal greens at (±1, ±1). A tap's coordinates are moved inside the frame with ``cl`` of the temporal filter, using W and the number of lines H that the frame actually has, which keeps its colour. A frame cut to one line has no row of the other parity, so there every tap takes row 0, and the diagonal greens of a green pixel become the red or blue pixels beside it on that row, each counted twice. Such a frame is already bad (``GEOM_S``). Tap classes index ``SNR_SW``: centre (0), axial (1), diagonal at ±2 (2) and green diagonal (3). For each tap k with code ck::
 
    s   = sc(SNR_SCALE_LO, SNR_SCALE_HI) with t from c0
    ik  = min((|ck - c0| · s) >> 8, 15)

@@ -53,7 +53,6 @@ Weaknesses
 - Two rules that the model checks decide are written only in the model check note: reference reads start at the frame's start of frame at the temporal filter, and a buffer's write-response count restarts at the start of the frame that writes it.
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. The interface note (Errors) makes the overflowing line and the lines after it absent. Whether line 3 is the line that overflowed has not been worked out, because the reference model does not follow overflow.
-- A frame cut to one line with ``SNR_EN`` set stops the reference model (no row of the same parity exists for the spatial filter's clamp when a frame has one row). The datapath note's clamp rule leaves that case open as well.
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
 - The interface note budgets a context's hold time without output stalls, and its Input stream section allows stalls of up to 512 cycles. At the 1,300-cycle minimum frame period, output stalls that also break the per-line-period rule can hold all three contexts, and one random case outside the suite lost its last frame to ``MISSING`` that way, which the model does not follow. The two sections should state one rule.

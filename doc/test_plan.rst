@@ -47,7 +47,7 @@ Features and cases
      - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak)
      -
    * - Geometry errors, cut and missing frames
-     - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
+     - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``snr_one_row`` (frames cut to one line with the spatial filter on), ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
      - ``frame_cut_then_good``
    * - Ring slots and contexts of unpaired long frames: releases back to back and mixed with paired, cut and short-only frames, at stagger 2, 8, 16 and 64, with the memory at 1 µs, stalled to 5% or with 6,000-cycle reads, each case ending with two tall frames so that a range left unfreed overflows the ring
      - ``release_unpaired_burst``, ``release_unpaired_mix``, ``release_unpaired_s64``, ``release_unpaired_stall``, ``release_cut_slow_read``

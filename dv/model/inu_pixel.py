@@ -39,11 +39,11 @@ def lq(v):
 
 
 def cl(v, n):
-    """Move a coordinate inside 0..n-1 keeping its parity."""
+    """Move a coordinate inside 0..n-1 keeping its parity, or to 0 when n is 1."""
     v = i64(v)
     low = np.mod(v, 2)
     high = (n - 1) - np.mod(v - (n - 1), 2)
-    return np.where(v < 0, low, np.where(v > n - 1, high, v))
+    return np.clip(np.where(v < 0, low, np.where(v > n - 1, high, v)), 0, n - 1)
 
 
 # CONDITIONING

@@ -88,6 +88,8 @@ def test_clamp_rules():
     assert list(px.cl([-1, -2, -63, -64, 0, 63, 64, 65, 130, 127], 64)) == [1, 0, 1, 0, 0, 63, 62, 63, 62, 63]
     # odd count: keep the parity of the coordinate
     assert list(px.cl([7, 8, 9], 7)) == [5, 6, 5]
+    # a frame of one row has no row of the other parity
+    assert list(px.cl([-2, -1, 0, 1, 2], 1)) == [0, 0, 0, 0, 0]
     assert px.scale_select(100, 50, 16, 256, 512) == 306
     assert px.scale_select(10, 50, 16, 256, 512) == 256
     assert px.scale_select(4095, 0, 255, 256, 512) == 512
