@@ -102,7 +102,8 @@ The filter keeps two reference buffers, A and B. Each remembers the ``WIDTH``, `
 
 Frame decisions. For a frame with ``TNR_EN`` = 0 the output is the input, nothing is read or written, and both buffers count as unwritten. For a frame with ``TNR_EN`` = 1 the write buffer is the one that the last writing frame did not write (A after reset or after a frame with the filter off), and the read buffer is the other one. The frame is bypassed when any of these holds:
 
-- the read buffer is unwritten (first frame after enable),
+- the read buffer is unwritten (first frame after ``TNR_EN`` is set),
+- the frame is the first to take a context after ``CTRL.ENABLE`` is set,
 - the frame before it was bad, as recorded when the frame's first beat reaches the filter,
 - the read buffer's stored ``WIDTH``, ``HEIGHT`` or base address differs from the frame's ``WIDTH``, ``HEIGHT`` and ``REF_BASE`` of that buffer.
 

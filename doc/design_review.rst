@@ -135,7 +135,7 @@ The ring queue now frees a released range by marking its first slot, and the fre
    * - T10. ``ENABLE`` is cleared after a frame. A short frame still open at the join ends at the next short start of frame after ``ENABLE`` is set again, and its unread lines are released then. Its slots and context stay held while the block is disabled.
      - none
      - No fault in the ring. A long frame in progress at that moment is case T11.
-     - ``enable_between`` (disabled before a long start of frame). ``ENABLE`` cleared in the middle of a frame was not run, because the stimulus generator clears it only before a long start of frame.
+     - ``enable_between`` (disabled before a long start of frame), and ``enable_clear_lead``, ``enable_clear_joined`` and ``enable_clear_ref`` (cleared in the middle of a frame, which then goes on to its end).
    * - T11. A long frame is cut by the next long start of frame with fewer than S + 3 lines, no short start of frame having met it, and the next short frame pairs with the newer long frame (its own short frame is missing). The notes release an unpaired long frame at S + 3 lines, and one kept at a short start of frame without a partner also when the next long start of frame cuts it, but give no rule for this one. Built from them, its slots are never passed, the ring fills 127 lines later, and every later long line overflows until reset.
      - medium
      - The RTL already releases such a frame at the cut. The interface note (Errors) and the architecture note (Ingress and pairing) now state it.

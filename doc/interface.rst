@@ -140,7 +140,7 @@ The long exposure must lead. Long line n+S must start before short line n starts
 
 No horizontal blanking is needed. Long starts of frame must be at least 1,300 cycles apart (see Configuration and shadowing). The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
 
-The output may be stalled. Beats that wait for the output are held in the short FIFO, which holds ``MAX_WIDTH`` beats. Its last entry is kept for a start of frame, so that a frame's first beat is never refused while the frame's pairing event has been taken, and other beats fill it to ``MAX_WIDTH`` - 1. Legal traffic needs at most about 1,100 beats for the memory round trip at stagger 0 and up to ``MAX_WIDTH``/2 beats for the spatial filter's flush at the end of a frame. The output may therefore hold ``m_axis_tready_i`` low for up to 512 cycles at a time, provided that over every input line period it takes beats at least as fast as short beats arrive. A longer stall overflows the short FIFO, with the outcome given under Errors.
+The output may be stalled. Beats that wait for the output are held in the short FIFO, which holds ``MAX_WIDTH`` beats. Its last entry is kept for a start of frame, so that a frame's first beat is never refused while the frame's pairing event has been taken, and other beats fill it to ``MAX_WIDTH`` - 1. Legal traffic needs at most about 1,100 beats for the memory round trip at stagger 0 and up to ``MAX_WIDTH``/2 beats for the spatial filter's flush at the end of a frame. The output may therefore hold ``m_axis_tready_i`` low for up to 512 cycles at a time, provided that over every input line period it takes beats at least as fast as short beats arrive. A longer stall overflows the short FIFO, with the outcome given under Errors. The stalls that one frame sees must also fit the context budget under Configuration and shadowing, which is the tighter limit at short frame periods.
 
 Output stream
 -------------
@@ -156,7 +156,17 @@ Firmware writes the pending set and then sets ``CTRL.APPLY``. At the next long-e
 
 A short start of frame that finds no long partner takes a new context, copied from the committed set after any pending ``APPLY`` has been taken.
 
-A context is freed when the frame's end of frame has been taken at the output and all its reference writes have received their write responses. A long frame that is released without a short partner frees its context at once. A start of frame that finds no free context drops its frame. A context is held for the frame's own period plus the stagger, two output lines and up to three memory round trips (ring write to read, the first reference read, the last reference write response), which is about 2,600 cycles beyond the frame's period at 1 µs of latency. Three contexts therefore cover every frame period of at least 1,300 cycles from one long start of frame to the next. Full-size frames are thousands of times longer, and only small test frames need vertical blanking to meet it.
+A context is freed when the frame's end of frame has been taken at the output and all its reference writes have received their write responses. A long frame that is released without a short partner frees its context at once. A start of frame that finds no free context drops its frame (see Errors).
+
+A context is held for the frame period P (from one long start of frame to the next), the stagger and two output lines, up to three memory round trips (ring write to read, the first reference read, the last reference write response) and the output stalls that the frame sees. A long start of frame finds a free context when the frame three before it has been released, so three contexts are enough when::
+
+   P + (S + 2)·L + 3·R + T + 50 <= 3·P
+
+Here S is the frame's stagger, L the period of one long and one short line, R the memory latency (450 cycles at 1 µs) and T the number of cycles in which ``m_axis_tready_i`` is low between the frame's long start of frame and its end of frame at the output. The 50 cycles are a reserve for the latency that the units add at each frame start, which may grow by a few cycles in a unit. Because S + 2 is less than ``HEIGHT``, (S + 2)·L is at most P - L, and without stalls or reserve the budget holds at every period of at least 3·R - L, which is below 1,300 cycles for every legal line. That is where the minimum period of the Input stream section comes from. Full-size frames are thousands of times longer, and only small test frames need vertical blanking to meet it.
+
+At that minimum period of 1,300 cycles and 1 µs, a frame may see output stalls of at most T = 1,200 - (S + 2)·L cycles in all, for example 450 cycles for 64 x 8 frames at stagger 3 with 150-cycle lines. Where the stagger fills the frame, nothing is left, and the output must not stall while all three contexts are in use. When the stalls keep frame f's end of frame at the output past the long start of frame of frame f + 3, that start of frame finds every context held and the long frame f + 3 is discarded. Its short start of frame then either finds a context freed in the meantime, and the frame is joined with the long exposure absent, or is discarded as well. Each start of frame that is refused counts once in ``ERR_CNT[3]`` (``MISSING``).
+
+``CTRL.ENABLE`` is looked at only at a start of frame. A start of frame that arrives while it is clear ends the frame in progress of its exposure, as any start of frame does, and is then discarded with the rest of its frame. Clearing ``ENABLE`` never cuts a frame whose start of frame was taken: its beats are still taken to the end of the frame, and it is joined, filtered and sent, writes every reference row and frees its context as usual. A long frame whose short start of frame arrives while ``ENABLE`` is clear has no partner and is released at S + 3 lines with ``MISSING``. The first frame that takes a context after ``ENABLE`` is set bypasses the temporal filter (see the datapath note).
 
 Registers marked shadowed in the map belong to the pending set. Reads of them return the pending value. Registers not shadowed take effect at once.
 
@@ -504,7 +514,7 @@ Each case below sets its error class on the frame named and counts that frame on
    * - Start of frame in the middle of a line
      - as above
      - The line in progress ends there and is treated as a short line.
-   * - Beats before the first start of frame, while disabled, or after a drop of the rest of a frame
+   * - Beats before the first start of frame, after a start of frame that arrived while disabled, or after a drop of the rest of a frame
      - none
      - Discarded until the next start of frame of that exposure.
    * - Short FIFO full, ring write buffer full, or no free ring slot
@@ -517,7 +527,7 @@ Each case below sets its error class on the frame named and counts that frame on
      - ``MISSING`` on the short frame
      - The frame is joined with the long exposure absent on every line. A long frame in progress that holds fewer than S lines is kept, so a later short start of frame can still pair with it. Such a frame is released as above once it passes S + 2 lines, or when the next long start of frame cuts it (then with ``GEOM_L`` as well).
    * - Start of frame with no free context
-     - ``MISSING`` (interrupt and counter only)
+     - ``MISSING`` (interrupt, and the counter once for each start of frame refused)
      - That exposure's frame is discarded.
    * - ``SLVERR`` or ``DECERR`` on a ring write
      - ``RING_ERR``

@@ -9,6 +9,11 @@ Targets
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
+Failing tests
+-------------
+
+- ``enable_clear_lead``, ``enable_clear_joined`` and ``enable_clear_ref`` fail at the first frame after ``ENABLE`` is set again. The datapath note bypasses the temporal filter on the first frame that takes a context after ``ENABLE`` is set, and the block filters that frame against the reference written before ``ENABLE`` was cleared (first mismatch in ``enable_clear_ref``: frame 3, line 0, beat 0, expected 0037c003d4, got 003d40037c). Everything before that frame matches, and with the bypass on ``ENABLE`` taken out of the model the three cases pass with every pixel, DRAM byte and counter compared (run outside the suite).
+
 Layout and gate-level check
 ---------------------------
 
@@ -48,12 +53,12 @@ Weaknesses
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (model check note, What the models leave out).
 - The DRAM layout checker compares only addresses in ``stall_overflow``, ``stall_mem_overflow`` and ``sfifo_peak_full``, because the reference model does not follow which lines an overflow drops. It matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in the ``inu_csr`` unit testbench, because the short FIFO level is not visible at the ports. Arbitration by least slack has no simulation check, because the ports show only the granted request, and only the ``inu_mem`` proof covers it.
-- Clearing ``ENABLE`` in the middle of a frame is not run, because the case generator clears it only before a long start of frame.
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - Two rules that the model checks decide are written only in the model check note: reference reads start at the frame's start of frame at the temporal filter, and a buffer's write-response count restarts at the start of the frame that writes it.
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. The interface note (Errors) makes the overflowing line and the lines after it absent. Whether line 3 is the line that overflowed has not been worked out, because the reference model does not follow overflow.
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
-- The interface note budgets a context's hold time without output stalls, and its Input stream section allows stalls of up to 512 cycles. At the 1,300-cycle minimum frame period, output stalls that also break the per-line-period rule can hold all three contexts, and one random case outside the suite lost its last frame to ``MISSING`` that way, which the model does not follow. The two sections should state one rule.
+- The context budget of the interface note (Configuration and shadowing) is an upper bound. In ``ctx_stall_limit`` (64 x 8 frames, stagger 3, 150-cycle lines, 1,300-cycle period) the stated limit is 450 cycles, while a frame was held about 2,630 cycles without a stall and 2,700 with it, against 3,900. ``ctx_stall_past`` stalls the output for 2,600 cycles, which is long enough that the loss of a frame follows from the interface rules alone, because the end of frame cannot leave before the ring read of the frame's last long line. That stall is longer than the 512 cycles of the Input stream section, which the short FIFO takes at 64-pixel lines without overflow. Stalls between the two may or may not lose a frame, depending on latency, and no case runs them. The model follows the lost frame only because the case names it (``no_context``).
+- A start of frame that arrives while ``ENABLE`` is clear in the middle of a frame of its exposure is not run. The interface note makes it end that frame.
 - ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.

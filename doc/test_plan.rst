@@ -46,6 +46,12 @@ Features and cases
    * - Register shadowing and contexts
      - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak)
      -
+   * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame
+     - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``
+     -
+   * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``)
+     - ``ctx_stall_limit``, ``ctx_stall_past``
+     -
    * - Geometry errors, cut and missing frames
      - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``snr_one_row`` (frames cut to one line with the spatial filter on), ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
      - ``frame_cut_then_good``

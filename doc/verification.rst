@@ -55,7 +55,7 @@ Expectation file
 
 A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the seed, the scene, register settings, timing (``blank``, ``dense`` or ``line`` with 3,333-cycle line slots, jitter), memory settings, output readiness, and per frame the geometry, stagger, register changes, injected faults and stalls. A ``measure`` field names the target that ``measure.py`` computes from ``out.txt``. With ``nr_rule`` set, the generator writes ``NR_CKNEE``, ``NR_CSLOPE`` and both high scales by the firmware rule of the datapath note. Statistics are checked with ``P``, ``R`` and ``W`` lines only: after the frame count in ``FRAME_STATUS`` and ``STAT_READY`` are seen, the check sets ``STAT_LOCK``, reads the bins and zones, unlocks and clears ``STAT_READY``.
 
-A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
+A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. ``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
 The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
 
@@ -95,7 +95,7 @@ Every command of the runner starts in a process group of its own. A build or run
 Stress runs
 -----------
 
-Before the release we ran the top-level cases again outside the suite, with new seeds and with variants that change one condition (output ready at 60 to 85%, idle gaps inside lines, long and short beats interleaved, the memory at 75% with 1 µs or 450-cycle latencies, random output stalls of up to 512 cycles), together with random legal cases of our own (odd heights, offsets at their limits, all three filters, register writes in the middle of a frame, on all three builds). The scripts were not committed. About 2,200 runs simulated about 15,000 output frames in about 75 M cycles. They found one fault of the design, a reference row clamped to the wrong colour at the bottom edge when ``HEIGHT`` is odd, which is fixed and covered by ``tnr_odd_height``, and one fault of the DRAM layout checker, fixed and covered by ``tnr_cut_ref_rows``. Every other failure was traced to an overflow from a memory too slow for the traffic, a frame dropped for want of a context under output stalls that break the Input stream rule, or the timing of an injected error in the case generator, and the outcome was checked against the interface note (Errors) where the model does not follow it. These are in the known-issues list.
+Before the release we ran the top-level cases again outside the suite, with new seeds and with variants that change one condition (output ready at 60 to 85%, idle gaps inside lines, long and short beats interleaved, the memory at 75% with 1 µs or 450-cycle latencies, random output stalls of up to 512 cycles), together with random legal cases of our own (odd heights, offsets at their limits, all three filters, register writes in the middle of a frame, on all three builds). The scripts were not committed. About 2,200 runs simulated about 15,000 output frames in about 75 M cycles. They found one fault of the design, a reference row clamped to the wrong colour at the bottom edge when ``HEIGHT`` is odd, which is fixed and covered by ``tnr_odd_height``, and one fault of the DRAM layout checker, fixed and covered by ``tnr_cut_ref_rows``. Every other failure was traced to an overflow from a memory too slow for the traffic, a frame dropped for want of a context under output stalls past the context budget (now stated in the interface note and run by ``ctx_stall_past``), or the timing of an injected error in the case generator, and the outcome was checked against the interface note (Errors) where the model does not follow it. These are in the known-issues list.
 
 Macro tilings
 -------------

@@ -285,6 +285,9 @@ class Builder:
                 if fr.get("disable_before"):
                     self.idle(SETTLE)
                     self.ctrl_write(0)
+                if fr.get("enable_before"):
+                    self.ctrl_write(self.ctrl | regs.CTRL_ENABLE)
+                    self.idle(4)
                 self.idle(vblank)
                 if last_long_sof is not None:
                     self.idle(last_long_sof + min_period - self.cycle)
@@ -295,6 +298,10 @@ class Builder:
                             + fault.get("burst", 0) + 1
                         self.cmds.append(("M", "werr", 0, k))
                         self.cmds.append(("FAULT", f, "ring_w", fault["line"], fault.get("burst", 0)))
+            if n == 0:
+                for fault in fr.get("faults", []):
+                    if fault["kind"] == "no_context" and fault.get("exp", "L") == "LS"[dest]:
+                        self.cmds.append(("FAULT", f, "no_context", dest, 0))
             if n == 0 and dest == SHORT:
                 if fr.get("enable_before_short"):
                     self.ctrl_write(self.ctrl | regs.CTRL_ENABLE)
@@ -326,6 +333,10 @@ class Builder:
                 if reset_at is not None and k == reset_at.get("beat", len(beats) // 2):
                     cut_by_reset = True
                     break
+                disable = fr.get("disable")
+                if disable and disable.get("exp", "S") == "LS"[dest] and disable.get("line", 0) == n \
+                        and disable.get("beat", 0) == k:
+                    self.ctrl_write(self.ctrl & ~regs.CTRL_ENABLE)
                 if gap_pct and self.rng.random() * 100 < gap_pct:
                     self.idle(int(self.rng.integers(1, 4)))
                 sof = int(n == 0 and k == 0)
@@ -468,6 +479,12 @@ class Builder:
                 self.write(int(action["addr"], 0), int(action["data"], 0))
             elif kind == "memory":
                 self.memory_settings(action)
+            elif kind == "enable":
+                self.idle(action.get("wait", 0))
+                if action.get("value", 1):
+                    self.ctrl_write(self.ctrl | regs.CTRL_ENABLE)
+                else:
+                    self.ctrl_write(self.ctrl & ~regs.CTRL_ENABLE)
 
     def snapshot(self, what, action):
         key = self.snap_count

@@ -21,6 +21,8 @@ class Context:
         self.err = 0
         self.late = 0  # classes that may be recorded after the end of frame left
         self.output = None
+        self.fresh = model.fresh  # first context after ENABLE was set
+        model.fresh = False
 
     def record(self, cls, late=False):
         bit = 1 << regs.ERR_BIT[cls]
@@ -114,6 +116,7 @@ class Model:
         self.pending = self.fields.reset()
         self.committed = self.fields.reset()
         self.enable = False
+        self.fresh = False  # ENABLE set since the last context was taken
         self.apply = False
         self.lock = False
         self.irq_status = 0
@@ -158,7 +161,10 @@ class Model:
 
     def apb_write(self, addr, data):
         if addr == regs.ADDR["CTRL"]:
-            self.enable = bool(data & regs.CTRL_ENABLE)
+            enable = bool(data & regs.CTRL_ENABLE)
+            if enable and not self.enable:
+                self.fresh = True
+            self.enable = enable
             self.apply = self.apply or bool(data & regs.CTRL_APPLY)
             self.lock = bool(data & regs.CTRL_LOCK)
         elif addr == regs.ADDR["IRQ_STATUS"]:
@@ -201,13 +207,12 @@ class Model:
         ex = self.ex[dest]
         if sof:
             self.end_frame(dest)
-            if not self.enable:
+            if not self.enable or self.no_context(dest, tag):
                 ex.state = "idle"
                 return
             self.start_frame(dest, tag)
-        elif ex.state != "frame" or not self.enable:
-            if not self.enable:
-                ex.state = "idle"
+        elif ex.state != "frame":
+            # ENABLE is looked at only at a start of frame, so a frame in progress goes on
             return
         f = ex.frame
         half = f.width // 2
@@ -227,6 +232,14 @@ class Model:
                 ex.skip_to_last = True
         elif last:
             self.close_line(dest)
+
+    def no_context(self, dest, tag):
+        """A start of frame that the case says finds every context held is dropped with its
+        frame. The model has no timing, so the case names it."""
+        if ("no_context", dest, 0) not in self.mem_faults.get(tag, []):
+            return False
+        self.count_error(regs.ERR_BIT["MISSING"])
+        return True
 
     def close_line(self, dest):
         ex = self.ex[dest]
@@ -456,9 +469,9 @@ class Model:
         rb = 1 - wb
         rbuf = self.bufs[rb]
         prev_bad = self.prev_out is not None and self.prev_out.ctx.err != 0
-        bypass = (not rbuf.written or prev_bad or rbuf.width != width
+        bypass = (not rbuf.written or prev_bad or ctx.fresh or rbuf.width != width
                   or rbuf.height != height or rbuf.base != cfg["ref_base"][rb])
-        if not rbuf.written:
+        if not rbuf.written or ctx.fresh:
             self.hit(sf, "tnr_bypass_first")
         elif prev_bad:
             self.hit(sf, "tnr_bypass_bad")

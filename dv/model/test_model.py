@@ -219,6 +219,48 @@ def test_pairing_kept():
     assert m.err_cnt[missing] == 5 and m.err_cnt[geom_l] == 1
 
 
+def test_enable_mid_frame():
+    m = im.Model(3840, 12, 64)
+    f = m.fields
+    values = f.reset()
+    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": 2}))
+    for addr in f.addrs_of(["WIDTH", "STAGGER"]):
+        m.apb_write(addr, f.word(values, addr))
+    m.apb_write(regs.ADDR["CTRL"], 3)
+    missing = regs.ERR_BIT["MISSING"]
+
+    def line(dest, sof, value):
+        for k in range(32):
+            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), 0)
+
+    # cleared in a joined frame: the frame goes on to its end
+    for y in range(2):
+        line(im.LONG, y == 0, 100)
+    for y in range(8):
+        if y == 3:
+            m.apb_write(regs.ADDR["CTRL"], 0)
+        line(im.SHORT, y == 0, 25)
+        if y + 2 < 8:
+            line(im.LONG, False, 100)
+    assert len(m.outputs) == 1 and m.outputs[0].err == "0" and len(m.outputs[0].data) == 8
+
+    # a long frame taken while enabled, its short start of frame while disabled
+    m.apb_write(regs.ADDR["CTRL"], 1)
+    line(im.LONG, True, 100)
+    m.apb_write(regs.ADDR["CTRL"], 0)
+    line(im.LONG, False, 100)
+    line(im.SHORT, True, 25)
+    for y in range(3):
+        line(im.LONG, False, 100)
+    assert len(m.outputs) == 1 and m.err_cnt[missing] == 1
+
+    # the first context after ENABLE is set is marked for the bypass
+    m.apb_write(regs.ADDR["CTRL"], 1)
+    line(im.LONG, True, 100)
+    line(im.LONG, True, 100)
+    assert [lf.ctx.fresh for lf in m.longs[-2:]] == [True, False]
+
+
 def test_float_model():
     comp = (128, 16, 4, 131072)
     x = np.linspace(0, (1 << 20) - 1, 1000)
