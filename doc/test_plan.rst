@@ -49,8 +49,14 @@ Features and cases
    * - Settings of the previous frame still in use at a frame start: a mid-line cut followed by a ``WIDTH`` change, reference writes of a frame whose successor has moved ``WIDTH`` and both bases, statistics settings on frames that queue at the merge, ``APPLY`` between the two starts of frame of one frame, and frames that each find every context free (before and after a reset)
      - ``cut_width_change``, ``ref_settings_b2b``, ``stats_settings_b2b``, ``apply_between_sof``, ``snr_weights_sparse``
      -
+   * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame
+     - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``
+     -
+   * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``)
+     - ``ctx_stall_limit``, ``ctx_stall_past``
+     -
    * - Geometry errors, cut and missing frames
-     - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
+     - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``snr_one_row`` (frames cut to one line with the spatial filter on), ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
      - ``frame_cut_then_good``
    * - Ring slots and contexts of unpaired long frames: releases back to back and mixed with paired, cut and short-only frames, at stagger 2, 8, 16 and 64, with the memory at 1 µs, stalled to 5% or with 6,000-cycle reads, each case ending with two tall frames so that a range left unfreed overflows the ring
      - ``release_unpaired_burst``, ``release_unpaired_mix``, ``release_unpaired_s64``, ``release_unpaired_stall``, ``release_cut_slow_read``

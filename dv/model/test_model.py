@@ -88,6 +88,8 @@ def test_clamp_rules():
     assert list(px.cl([-1, -2, -63, -64, 0, 63, 64, 65, 130, 127], 64)) == [1, 0, 1, 0, 0, 63, 62, 63, 62, 63]
     # odd count: keep the parity of the coordinate
     assert list(px.cl([7, 8, 9], 7)) == [5, 6, 5]
+    # a frame of one row has no row of the other parity
+    assert list(px.cl([-2, -1, 0, 1, 2], 1)) == [0, 0, 0, 0, 0]
     assert px.scale_select(100, 50, 16, 256, 512) == 306
     assert px.scale_select(10, 50, 16, 256, 512) == 256
     assert px.scale_select(4095, 0, 255, 256, 512) == 512
@@ -261,6 +263,48 @@ def test_overflow():
     ring = [(r[0], len(r[2])) for r in m.dram if r[0].startswith("ring")]
     assert ring[16:20] == [("ring", 64)] * 4 and ring[20] == ("ring", 64)
     assert ring[22] == ("ring_part", 14) and len(ring) == 8 * 5 - 4
+
+
+def test_enable_mid_frame():
+    m = im.Model(3840, 12, 64)
+    f = m.fields
+    values = f.reset()
+    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": 2}))
+    for addr in f.addrs_of(["WIDTH", "STAGGER"]):
+        m.apb_write(addr, f.word(values, addr))
+    m.apb_write(regs.ADDR["CTRL"], 3)
+    missing = regs.ERR_BIT["MISSING"]
+
+    def line(dest, sof, value):
+        for k in range(32):
+            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), 0)
+
+    # cleared in a joined frame: the frame goes on to its end
+    for y in range(2):
+        line(im.LONG, y == 0, 100)
+    for y in range(8):
+        if y == 3:
+            m.apb_write(regs.ADDR["CTRL"], 0)
+        line(im.SHORT, y == 0, 25)
+        if y + 2 < 8:
+            line(im.LONG, False, 100)
+    assert len(m.outputs) == 1 and m.outputs[0].err == "0" and len(m.outputs[0].data) == 8
+
+    # a long frame taken while enabled, its short start of frame while disabled
+    m.apb_write(regs.ADDR["CTRL"], 1)
+    line(im.LONG, True, 100)
+    m.apb_write(regs.ADDR["CTRL"], 0)
+    line(im.LONG, False, 100)
+    line(im.SHORT, True, 25)
+    for y in range(3):
+        line(im.LONG, False, 100)
+    assert len(m.outputs) == 1 and m.err_cnt[missing] == 1
+
+    # the first context after ENABLE is set is marked for the bypass
+    m.apb_write(regs.ADDR["CTRL"], 1)
+    line(im.LONG, True, 100)
+    line(im.LONG, True, 100)
+    assert [lf.ctx.fresh for lf in m.longs[-2:]] == [True, False]
 
 
 def test_float_model():
