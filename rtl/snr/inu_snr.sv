@@ -7,7 +7,8 @@ module inu_snr
     input logic clk_i,
     input logic rst_ni,
 
-    input inu_ctx_arr_t ctx_cfg_i,
+    output logic         [CtxW-1:0] cfg_sel_o,
+    input  inu_snr_cfg_t            cfg_i,
 
     input  logic         in_valid_i,
     input  inu_nr_beat_t in_i,
@@ -39,10 +40,11 @@ module inu_snr
   logic   adv;
   logic   skid_valid_q;
   logic   ready_q;
+  logic   sof_wait_q;  // next beat starts a frame
   state_e state_q;
 
   assign adv = !skid_valid_q;
-  assign in_ready_o = ready_q && adv && (state_q == ST_RUN);
+  assign in_ready_o = ready_q && adv && (state_q == ST_RUN) && !sof_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,53 +55,58 @@ module inu_snr
   end
 
   // FRAME SETTINGS
+  // A frame's first beat waits until cfg_i shows its context, one cycle for the select
+  // register and one for its copy in inu_csr. A filtered frame has drained by then, so no
+  // stage still reads the settings that the select replaces.
   logic take_in;
   logic snr_beat;
-  logic in_snr_en;
-  logic in_green_odd;
-  logic mode_q;
-  logic green_odd_q;
-  logic [CtxW-1:0] ctx_q;
+  logic sel_load;
+  logic sel_new_q;
+  logic [CtxW-1:0] sel_q;
+
+  assign take_in  = in_valid_i && in_ready_o;
+  assign snr_beat = cfg_i.snr_en;
+  assign sel_load = sof_wait_q && !sel_new_q && in_valid_i && (state_q == ST_RUN);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sof_wait_q <= 1'b1;
+      sel_new_q  <= 1'b0;
+      sel_q      <= '0;
+    end else begin
+      sel_new_q <= sel_load;
+      if (sel_load) begin
+        sel_q <= in_i.ctx;
+      end
+      if (sel_new_q) begin
+        sof_wait_q <= 1'b0;
+      end else if (take_in && in_i.eof) begin
+        sof_wait_q <= 1'b1;
+      end
+    end
+  end
+
+  assign cfg_sel_o = sel_q;
+
+  // Settings that feed multipliers and wide adds are registered once, because cfg_i comes
+  // through the context multiplexer of inu_csr. The first step of a frame reaches the window
+  // three cycles after its beat is taken.
   logic [CodeW-1:0] cknee_q;
   logic [7:0] cslope_q;
   logic [11:0] scale_lo_q;
   logic [11:0] scale_hi_q;
-  logic [3:0][7:0] sw_q;
-  logic [LutN-1:0][7:0] rw_q;
   logic [23:0] comp_o_q;
   logic [14:0] comp_c0_q;
   logic [23:0] comp_ginv_q;
 
-  assign take_in = in_valid_i && in_ready_o;
-  assign in_snr_en = ctx_cfg_i[in_i.ctx].snr_en;
-  assign in_green_odd = ctx_cfg_i[in_i.ctx].green_odd;
-  assign snr_beat = in_i.sof ? in_snr_en : mode_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mode_q      <= 1'b0;
-      green_odd_q <= 1'b0;
-      ctx_q       <= '0;
-    end else if (take_in && in_i.sof) begin
-      mode_q      <= in_snr_en;
-      green_odd_q <= in_green_odd;
-      ctx_q       <= in_i.ctx;
-    end
-  end
-
-  // The previous frame has drained when a start of frame is taken, so one copy serves.
   always_ff @(posedge clk_i) begin
-    if (take_in && in_i.sof) begin
-      cknee_q     <= ctx_cfg_i[in_i.ctx].nr_cknee;
-      cslope_q    <= ctx_cfg_i[in_i.ctx].nr_cslope;
-      scale_lo_q  <= ctx_cfg_i[in_i.ctx].snr_scale_lo;
-      scale_hi_q  <= ctx_cfg_i[in_i.ctx].snr_scale_hi;
-      sw_q        <= ctx_cfg_i[in_i.ctx].snr_sw;
-      rw_q        <= ctx_cfg_i[in_i.ctx].snr_rw;
-      comp_o_q    <= ctx_cfg_i[in_i.ctx].comp_o;
-      comp_c0_q   <= ctx_cfg_i[in_i.ctx].comp_c0;
-      comp_ginv_q <= ctx_cfg_i[in_i.ctx].comp_ginv;
-    end
+    cknee_q     <= cfg_i.nr_cknee;
+    cslope_q    <= cfg_i.nr_cslope;
+    scale_lo_q  <= cfg_i.snr_scale_lo;
+    scale_hi_q  <= cfg_i.snr_scale_hi;
+    comp_o_q    <= cfg_i.comp_o;
+    comp_c0_q   <= cfg_i.comp_c0;
+    comp_ginv_q <= cfg_i.comp_ginv;
   end
 
   // TAP ROW SELECTION
@@ -209,7 +216,9 @@ module inu_snr
   assign emit_prev = (col_q == '0) && (row_sat_q >= 3'd3);
   assign emit = emit_cur || emit_prev;
   // sof, eol, eof, green pixel index of the centre row (y - 2, or y - 3 for a line end)
-  assign step_flags = {emit && first_out_q, emit_prev, tail, green_odd_q ^ row_par_q ^ emit_prev};
+  assign step_flags = {
+    emit && first_out_q, emit_prev, tail, cfg_i.green_odd ^ row_par_q ^ emit_prev
+  };
   assign step_meta = {col_q == '0, emit, emit_prev, step_flags};
   assign step_sel = row_select(row_sat_q, height_sat_q, flush_row_q, flush);
   assign step_code = flush ? '0 : in_i.code;
@@ -365,8 +374,9 @@ module inu_snr
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .en_i    (adv),
-      .sw_i    (sw_q),
-      .rw_i    (rw_q),
+      .build_i (step_in && in_i.sof),
+      .sw_i    (cfg_i.snr_sw),
+      .rw_i    (cfg_i.snr_rw),
       .valid_i (tap_valid),
       .taps_i  (taps),
       .scale_i (scale),
@@ -447,7 +457,7 @@ module inu_snr
     filt_beat.sof = filt_sof;
     filt_beat.eol = filt_eol;
     filt_beat.eof = filt_eof;
-    filt_beat.ctx = ctx_q;
+    filt_beat.ctx = sel_q;
   end
 
   assign drained = adv && filt_valid && filt_eof;
@@ -551,6 +561,9 @@ module inu_snr
   `INU_ASSERT(one_source_at_output, !(filt_valid && byp_valid_q))
   `INU_ASSERT(skid_never_overrun, skid_valid_q |-> !push)
   `INU_ASSERT(eof_ends_line, (take_in && in_i.eof) |-> in_i.eol)
+  `INU_ASSERT(frame_starts_with_sof, (in_valid_i && sof_wait_q) |-> in_i.sof)
+  `INU_ASSERT(settings_of_frame, take_in |-> (sel_q == in_i.ctx && !sel_new_q))
+  `INU_ASSERT_KNOWN(sel_known, cfg_sel_o)
   `INU_ASSERT(sof_starts_frame,
               (step_in && in_i.sof) |-> (col_q == '0 && row0_q && row_sat_q == '0))
   `INU_ASSERT(line_length_steady, (step_in && !row0_q) |-> (in_i.eol == (col_q == len_q - 1'b1)))

@@ -335,7 +335,8 @@ module inu_top
   ) u_snr (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .ctx_cfg_i  (ctx_cfg),
+      .cfg_sel_o  (cfg_sel[CfgSelSnr]),
+      .cfg_i      (snr_cfg),
       .in_valid_i (nr_valid),
       .in_i       (nr_beat),
       .in_ready_o (nr_ready),
@@ -424,7 +425,6 @@ module inu_top
   assign cfg_sel[CfgSelStgJoin] = '0;
   assign cfg_sel[CfgSelMrg] = '0;
   assign cfg_sel[CfgSelTnr] = '0;
-  assign cfg_sel[CfgSelSnr] = '0;
   assign cfg_sel[CfgSelStat] = '0;
 
   // OUTPUT STREAM

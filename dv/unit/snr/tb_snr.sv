@@ -11,6 +11,9 @@ module tb_snr;
   logic clk;
   logic rst_n;
   inu_ctx_arr_t ctx_cfg;
+  logic [CtxW-1:0] cfg_sel;
+  logic [CtxW-1:0] cfg_sel_q;
+  inu_snr_cfg_t snr_cfg;
   logic in_valid;
   inu_nr_beat_t in_beat;
   logic in_ready;
@@ -23,12 +26,24 @@ module tb_snr;
     forever #1 clk = ~clk;
   end
 
+  // Select register and field extraction of inu_csr
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_sel_q <= '0;
+    end else begin
+      cfg_sel_q <= cfg_sel;
+    end
+  end
+
+  assign snr_cfg = snr_fields(ctx_cfg[cfg_sel_q]);
+
   inu_snr #(
       .MAX_WIDTH(MaxWidth)
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .ctx_cfg_i  (ctx_cfg),
+      .cfg_sel_o  (cfg_sel),
+      .cfg_i      (snr_cfg),
       .in_valid_i (in_valid),
       .in_i       (in_beat),
       .in_ready_o (in_ready),
