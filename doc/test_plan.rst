@@ -35,7 +35,7 @@ Features and cases
      - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``, ``tnr_odd_height`` (an odd ``HEIGHT`` of 11 with ``DY`` of 2 and 62, so that the row clamp lands on both parities below the last row), ``ghost_odd_height`` (13 rows, ``DY`` of -4 and 4, all three filters on)
      - ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``, ``tnr_offset_outside``
    * - Spatial filter and its flush
-     - ``snr_edges``, ``snr_noise``, ``snr_odd_height`` (11 and 9 rows), ``cut_frame``, ``cut_3840``
+     - ``snr_edges``, ``snr_noise``, ``snr_odd_height`` (11 and 9 rows), ``snr_weights_b2b`` (spatial and range weights changed on each of ten back-to-back frames), ``cut_frame``, ``cut_3840``
      - ``snr_flush_cut``
    * - Output stalls: ``m_axis_tready_i`` high in 60% of the cycles, chosen at random, with all three filters on
      - ``out_ready_60``

@@ -99,7 +99,7 @@ Function
      - met
    * - 5x5 same-colour spatial filter with range weights from the noise model.
      - Datapath: Spatial filter
-     - ``snr_edges``, ``snr_noise``, ``nr_toggle``, ``unit/snr``.
+     - ``snr_edges``, ``snr_noise``, ``snr_weights_b2b``, ``nr_toggle``, ``unit/snr``.
      -
      - met
    * - Per-frame 256-bin log histogram of merged green and 16x9 zone averages, double-buffered.
