@@ -136,7 +136,9 @@ Every consumer of settings gets its own fields of one context through a packed s
 
 A consumer points its select at a frame's context when that frame's first beat reaches its input, and holds the beat until the struct shows the new context. Where the stages behind the input still work on the previous frame and read settings, the consumer either lets them drain before it switches, or keeps a copy of the few fields that those stages read, or takes a second select for them. Each unit's section of its RTL says which, and the stall that a frame start costs. Settings that a stage needs before the struct can show them (the ingress checks of the first line) come from the grant, as above.
 
-The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms the 64 products of the four classes and the 16 range entries once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table is built at the frame's start, before the frame's first window needs it, with the first beat held at the input while it is built.
+``inu_snr`` drains. A filtered frame ends with its two-row flush, and the unit takes the next frame's first beat only after the frame's last filtered beat has left its pipeline, so no frame boundary is ever inside it. A bypassed frame has no flush and no stage behind the input that reads settings. The unit then points its select at the new context and holds the first beat for two cycles until the struct shows it, which is all that the settings add to a frame start. The settings that feed multipliers and wide adds (knee, slope, scales, compander) are registered once behind the port for timing. The first step of a frame needs them three cycles after its beat is taken, so the register adds no stall.
+
+The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms these products once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table holds 49 entries of 8 bits: the axial, diagonal and green-diagonal classes by the 16 range entries, and one entry for the centre tap, whose difference is always zero. One multiplier writes an entry a cycle from the cycle the first beat is taken, so the table is ready 51 cycles later. The frame's first window reaches the table no earlier than 74 cycles after that beat, because it needs two lines of at least 32 beats and the pipeline in front of the table, so the table costs no stall. The previous frame has drained before the build starts, so one table serves, and a second one for its flush would only add 392 flip-flops.
 
 Ingress and pairing
 -------------------

@@ -37,7 +37,7 @@ First review
    * - R6. At 3840 and stagger 0 the round trip of a cut frame's last line and the two-row flush together overflow a 2,048-beat short FIFO.
      - high
      - Long-first order is required, and the short FIFO holds ``MAX_WIDTH`` beats.
-     - ``cut_3840`` (exact match after the cut, no overflow, ``SFIFO_PEAK`` read back and below ``MAX_WIDTH``; 1,952 beats in ``make test``)
+     - ``cut_3840`` (exact match after the cut, no overflow, ``SFIFO_PEAK`` read back and below ``MAX_WIDTH``; 1,953 beats in ``make test``)
    * - R7. Dividing 144 zone sums at the end of a frame outlasts tiny frames, and a lock set during the divide lets a half-read bank be replaced.
      - medium
      - Banks publish at the end of frame with no finishing pass, valid bits clear on first touch, averages divide on read, the lock is checked at publish time.

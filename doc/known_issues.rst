@@ -31,7 +31,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 
 - ``inu_csr`` keeps its 1,956-bit register set five times in flip-flops (pending, committed and three frame contexts, 9,780 of its 10,119 flip-flops), which is 7,053 µm² or 17% of the standard-cell area. A register-file macro, or contexts that hold only the per-frame fields, would do.
 - ``inu_tnr`` takes 11,417 µm² (27%) with 11,900 flip-flops. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
-- ``inu_snr`` takes 11,803 µm² and 94,819 cells for 78 multipliers (13 taps, three products each, two lanes). The product of spatial and range weight could come from a per-frame table of 4 tap classes by 16 entries instead of 26 multipliers.
+- ``inu_snr`` took 11,803 µm² and 94,819 cells in the last ``make synth``, with 78 tap multipliers (13 taps, three products each, two lanes). The product of spatial and range weight now comes from a table of the frame, built by one multiplier, in place of 26 of them. ``make synth`` has not been run since, so these figures are from before the table.
 
 Weaknesses
 ----------
@@ -53,6 +53,7 @@ Weaknesses
 - Two rules that the model checks decide are written only in the model check note: reference reads start at the frame's start of frame at the temporal filter, and a buffer's write-response count restarts at the start of the frame that writes it.
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. The interface note (Errors) makes the overflowing line and the lines after it absent. Whether line 3 is the line that overflowed has not been worked out, because the reference model does not follow overflow.
+- The spatial filter's weight table is ready 51 cycles after a frame's first beat is taken and first read 74 cycles after it at the smallest ``WIDTH`` of 64. Nothing stops firmware from programming a ``WIDTH`` below 42, and the first windows of such a frame would read a partly built table. Only the assertion ``table_ready_at_use`` of ``inu_snr_wgt`` would show it, and no test runs such a width.
 - A frame cut to one line with ``SNR_EN`` set stops the reference model (no row of the same parity exists for the spatial filter's clamp when a frame has one row). The datapath note's clamp rule leaves that case open as well.
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
