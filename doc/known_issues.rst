@@ -36,7 +36,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 
 - ``inu_csr`` keeps its 1,956-bit register set five times in flip-flops (pending, committed and three frame contexts, 9,780 of its 10,119 flip-flops), which is 7,053 µm² or 17% of the standard-cell area. A register-file macro, or contexts that hold only the per-frame fields, would do.
 - ``inu_tnr`` takes 11,417 µm² (27%) with 11,900 flip-flops. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
-- ``inu_snr`` takes 11,803 µm² and 94,819 cells for 78 multipliers (13 taps, three products each, two lanes). The product of spatial and range weight could come from a per-frame table of 4 tap classes by 16 entries instead of 26 multipliers.
+- ``inu_snr`` took 11,803 µm² and 94,819 cells in the last ``make synth``, with 78 tap multipliers (13 taps, three products each, two lanes). The product of spatial and range weight now comes from a table of the frame, built by one multiplier, in place of 26 of them. ``make synth`` has not been run since, so these figures are from before the table.
 
 Weaknesses
 ----------
@@ -60,6 +60,7 @@ Weaknesses
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. Dense 64-pixel cases with the temporal filter on and the memory at 90% on the default and the (1280, 10, 8) builds gave no overflow with frames at least 2,000 cycles apart, and lost a frame to ``MISSING`` at the 1,300-cycle minimum period (see the context hold time below). ``overflow_dense_tnr`` reconstructs the outcome by holding the memory at 10% for one frame: the rest of that long frame is dropped from line 3, and the block follows the Errors section exactly there (output, DRAM and counters). A long exposure absent from the middle of a line has not been seen again, and the original case stays unexplained.
 - The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified.
 - The model writes every long line of a short frame that ended early to the ring. The interface note (Errors, Overflow) discards the lines that arrive after the join has finished the short frame, which no case reaches, because in every overflow case the long frame ends first.
+- The spatial filter's weight table is ready 51 cycles after a frame's first beat is taken and first read 74 cycles after it at the smallest ``WIDTH`` of 64. Nothing stops firmware from programming a ``WIDTH`` below 42, and the first windows of such a frame would read a partly built table. Only the assertion ``table_ready_at_use`` of ``inu_snr_wgt`` would show it, and no test runs such a width.
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
 - The context budget of the interface note (Configuration and shadowing) is an upper bound. In ``ctx_stall_limit`` (64 x 8 frames, stagger 3, 150-cycle lines, 1,300-cycle period) the stated limit is 450 cycles, while a frame was held about 2,630 cycles without a stall and 2,700 with it, against 3,900. ``ctx_stall_past`` stalls the output for 2,600 cycles, which is long enough that the loss of a frame follows from the interface rules alone, because the end of frame cannot leave before the ring read of the frame's last long line. That stall is longer than the 512 cycles of the Input stream section, which the short FIFO takes at 64-pixel lines without overflow. Stalls between the two may or may not lose a frame, depending on latency, and no case runs them. The model follows the lost frame only because the case names it (``no_context``).
