@@ -7,8 +7,10 @@ module inu_tnr
     input logic clk_i,
     input logic rst_ni,
 
-    input inu_ctx_arr_t            ctx_cfg_i,
-    input inu_err_t     [CtxN-1:0] ctx_err_i,
+    // Settings of the context that cfg_sel_o named in the cycle before
+    output logic         [CtxW-1:0] cfg_sel_o,
+    input  inu_tnr_cfg_t            cfg_i,
+    input  inu_err_t     [CtxN-1:0] ctx_err_i,
 
     // Merged beats in, filtered beats with codes out
     input  logic          in_valid_i,
@@ -47,6 +49,7 @@ module inu_tnr
   typedef enum logic [2:0] {
     F_IDLE,
     F_WAIT,
+    F_SELECT,
     F_SETUP1,
     F_SETUP2,
     F_SETUP3,
@@ -75,10 +78,8 @@ module inu_tnr
   // FRAME CONTROL
   frame_state_e state_q;
   logic [CtxW-1:0] ctx_q;
-  // verilator lint_off UNUSEDSIGNAL
-  inu_cfg_t cfg;  // the temporal filter reads only its own fields
-  // verilator lint_on UNUSEDSIGNAL
-  logic tnr_en_q;
+  logic [CtxW-1:0] cfg_sel_q;
+  logic drained;
   logic reading_q;
   logic wbuf_q;
   logic lastw_q;  // buffer written by the last writing frame
@@ -86,27 +87,16 @@ module inu_tnr
   logic prev_bad_q;
   logic [13:0] w3_q;  // 3 * WIDTH
   logic [4:0] pref_q;
-  logic [ColW-2:0] pairs_q;
-  logic [RowW-1:0] height_q;
-  logic signed [7:0] dx_q;
-  logic signed [7:0] dy_q;
-  logic [BurstAddrW-1:0] wbase_q;
+  logic [ColW-2:0] pairs;
+  logic [BurstAddrW-1:0] wbase;
   logic [BurstAddrW-1:0] rbase_q;
   logic [1:0] wgen_q;
 
-  // Compander sets and blend settings of the frame
+  // Compander set of the read buffer
   logic [15:0] rd_g_q;
   logic [23:0] rd_o_q;
   logic [14:0] rd_c0_q;
   logic [23:0] rd_ginv_q;
-  logic [15:0] cur_g_q;
-  logic [23:0] cur_o_q;
-  logic [14:0] cur_c0_q;
-  logic [CodeW-1:0] cknee_q;
-  logic [7:0] cslope_q;
-  logic [11:0] scale_lo_q;
-  logic [11:0] scale_hi_q;
-  logic [LutN-1:0][WgtW-1:0] blend_lut_q;
 
   ref_buf_t rb_q[2];
   logic rbuf;
@@ -124,8 +114,9 @@ module inu_tnr
   logic [RowW-1:0] rd_row;
   logic rd_row_failed;
 
-  assign cfg  = ctx_cfg_i[ctx_q];
-  assign rbuf = !wbuf_q;
+  assign rbuf  = !wbuf_q;
+  assign pairs = cfg_i.width[ColW-1:1];
+  assign wbase = wbuf_q ? cfg_i.ref_base_b : cfg_i.ref_base_a;
 
   // INPUT REGISTER
   // Merged beats enter a two-entry FIFO, so the compander's first multiply and
@@ -171,8 +162,8 @@ module inu_tnr
   // or a write failure of the read buffer that is already known
   always_comb begin
     bypass = !rb_q[rbuf].written || prev_bad_q ||
-        (rb_q[rbuf].width != cfg.width) || (rb_q[rbuf].height != cfg.height) ||
-        (rb_q[rbuf].base != (rbuf ? cfg.ref_base_b : cfg.ref_base_a)) ||
+        (rb_q[rbuf].width != cfg_i.width) || (rb_q[rbuf].height != cfg_i.height) ||
+        (rb_q[rbuf].base != (rbuf ? cfg_i.ref_base_b : cfg_i.ref_base_a)) ||
         (rb_q[rbuf].fail_cnt != '0) || rb_q[rbuf].fail_ovf;
   end
 
@@ -192,11 +183,18 @@ module inu_tnr
   assign prev_bad_now = prev_valid_q &&
       (prev_err_q || (prev_live_q && (ctx_err_i[prev_ctx_q] != '0)));
 
+  // SETTINGS SELECT
+  // The select moves on only once the blend pipeline and the reader are empty, because after a
+  // frame's last beat only the pipeline reads settings (the writer keeps its own burst address).
+  // A first beat is taken five cycles after it reaches the head of the input FIFO.
+  assign drained = !core_busy && rd_idle;
+  assign cfg_sel_o = cfg_sel_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= F_IDLE;
       ctx_q <= '0;
-      tnr_en_q <= 1'b0;
+      cfg_sel_q <= '0;
       reading_q <= 1'b0;
       wbuf_q <= 1'b0;
       lastw_q <= 1'b0;
@@ -224,26 +222,34 @@ module inu_tnr
           if (beat_valid) begin
             ctx_q <= beat.ctx;
             prev_bad_q <= prev_bad_now;
-            state_q <= F_WAIT;
+            if (drained) begin
+              cfg_sel_q <= beat.ctx;
+              state_q   <= F_SELECT;
+            end else begin
+              state_q <= F_WAIT;
+            end
           end
         end
-        // Settings change only with the pipeline and the reader empty
         F_WAIT: begin
-          if (!core_busy && rd_idle) begin
-            state_q <= F_SETUP1;
+          if (drained) begin
+            cfg_sel_q <= ctx_q;
+            state_q   <= F_SELECT;
           end
+        end
+        // inu_csr takes the select in this cycle, cfg_i shows it in the next
+        F_SELECT: begin
+          state_q <= F_SETUP1;
         end
         F_SETUP1: begin
-          tnr_en_q <= cfg.tnr_en;
-          wbuf_q   <= lastw_valid_q ? !lastw_q : 1'(BufA);
-          state_q  <= F_SETUP2;
+          wbuf_q  <= lastw_valid_q ? !lastw_q : 1'(BufA);
+          state_q <= F_SETUP2;
         end
         F_SETUP2: begin
-          reading_q <= tnr_en_q && !bypass;
+          reading_q <= cfg_i.tnr_en && !bypass;
           state_q   <= F_SETUP3;
         end
         F_SETUP3: begin
-          if (tnr_en_q) begin
+          if (cfg_i.tnr_en) begin
             lastw_q <= wbuf_q;
             lastw_valid_q <= 1'b1;
           end else begin
@@ -266,26 +272,13 @@ module inu_tnr
     end
   end
 
-  // FRAME SETTINGS
+  // READ SETUP
   always_ff @(posedge clk_i) begin
     if (state_q == F_SETUP1) begin
-      w3_q <= 14'(cfg.width) + 14'({cfg.width, 1'b0});
-      pairs_q <= cfg.width[ColW-1:1];
-      height_q <= cfg.height;
-      dx_q <= cfg.tnr_dx;
-      dy_q <= cfg.tnr_dy;
-      cur_g_q <= cfg.comp_g;
-      cur_o_q <= cfg.comp_o;
-      cur_c0_q <= cfg.comp_c0;
-      cknee_q <= cfg.nr_cknee;
-      cslope_q <= cfg.nr_cslope;
-      scale_lo_q <= cfg.tnr_scale_lo;
-      scale_hi_q <= cfg.tnr_scale_hi;
-      blend_lut_q <= cfg.blend_lut;
+      w3_q <= 14'(cfg_i.width) + 14'({cfg_i.width, 1'b0});
     end
     if (state_q == F_SETUP2) begin
       pref_q <= 5'((w3_q + 14'd511) >> 9);
-      wbase_q <= wbuf_q ? cfg.ref_base_b : cfg.ref_base_a;
       rbase_q <= rb_q[rbuf].base;
       rd_g_q <= rb_q[rbuf].g;
       rd_o_q <= rb_q[rbuf].o;
@@ -334,17 +327,17 @@ module inu_tnr
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rb_q[b] <= '0;
-      end else if ((state_q == F_SETUP3) && !tnr_en_q) begin
+      end else if ((state_q == F_SETUP3) && !cfg_i.tnr_en) begin
         rb_q[b].written <= 1'b0;
       end else if ((state_q == F_SETUP3) && (wbuf_q == 1'(b))) begin
         rb_q[b].written <= 1'b1;
-        rb_q[b].width <= {pairs_q, 1'b0};
-        rb_q[b].height <= height_q;
-        rb_q[b].base <= wbase_q;
-        rb_q[b].g <= cur_g_q;
-        rb_q[b].o <= cur_o_q;
-        rb_q[b].c0 <= cur_c0_q;
-        rb_q[b].ginv <= cfg.comp_ginv;
+        rb_q[b].width <= {pairs, 1'b0};
+        rb_q[b].height <= cfg_i.height;
+        rb_q[b].base <= wbase;
+        rb_q[b].g <= cfg_i.comp_g;
+        rb_q[b].o <= cfg_i.comp_o;
+        rb_q[b].c0 <= cfg_i.comp_c0;
+        rb_q[b].ginv <= cfg_i.comp_ginv;
         rb_q[b].gen <= wgen_q;
         rb_q[b].done_rows <= '0;
         rb_q[b].wdone <= 1'b0;
@@ -389,7 +382,7 @@ module inu_tnr
     if (rsp_valid && rsp_err) begin
       err_set[rsp_ctx] = 1'b1;
     end
-    if (frame_end && !tnr_en_q) begin
+    if (frame_end && !cfg_i.tnr_en) begin
       done_set[ctx_q] = 1'b1;
     end
     if (rsp_valid && rsp_frame_last) begin
@@ -444,10 +437,10 @@ module inu_tnr
       .stop_i        (rd_stop),
       .base_i        (rbase_q),
       .pref_i        (pref_q),
-      .pairs_i       (pairs_q),
-      .height_i      (height_q),
-      .dx_i          (dx_q),
-      .dy_i          (dy_q),
+      .pairs_i       (pairs),
+      .height_i      (cfg_i.height),
+      .dx_i          (cfg_i.tnr_dx),
+      .dy_i          (cfg_i.tnr_dy),
       .idle_o        (rd_idle),
       .done_rows_i   (rb_q[rbuf].done_rows),
       .writer_done_i (rb_q[rbuf].wdone),
@@ -480,7 +473,7 @@ module inu_tnr
       .in_pix_i   (beat.pix),
       .in_ref_i   (ref_code),
       .in_filt_i  (reading_q && !ref_err),
-      .in_write_i (tnr_en_q),
+      .in_write_i (cfg_i.tnr_en),
       .in_sof_i   (beat.sof),
       .in_eol_i   (beat.eol),
       .in_eof_i   (beat.eof),
@@ -491,14 +484,14 @@ module inu_tnr
       .rd_o_i     (rd_o_q),
       .rd_c0_i    (rd_c0_q),
       .rd_ginv_i  (rd_ginv_q),
-      .cur_g_i    (cur_g_q),
-      .cur_o_i    (cur_o_q),
-      .cur_c0_i   (cur_c0_q),
-      .cknee_i    (cknee_q),
-      .cslope_i   (cslope_q),
-      .scale_lo_i (scale_lo_q),
-      .scale_hi_i (scale_hi_q),
-      .blend_lut_i(blend_lut_q),
+      .cur_g_i    (cfg_i.comp_g),
+      .cur_o_i    (cfg_i.comp_o),
+      .cur_c0_i   (cfg_i.comp_c0),
+      .cknee_i    (cfg_i.nr_cknee),
+      .cslope_i   (cfg_i.nr_cslope),
+      .scale_lo_i (cfg_i.tnr_scale_lo),
+      .scale_hi_i (cfg_i.tnr_scale_hi),
+      .blend_lut_i(cfg_i.blend_lut),
       .out_valid_o(out_valid_o),
       .out_o      (out_o),
       .out_ready_i(out_ready_i),
@@ -521,7 +514,7 @@ module inu_tnr
       .in_eol_i        (cw_eol),
       .in_eof_i        (cw_eof),
       .room_o          (wr_room),
-      .base_i          (wbase_q),
+      .base_i          (wbase),
       .buf_i           (wbuf_q),
       .gen_i           (wgen_q),
       .ctx_i           (cw_ctx),
@@ -572,14 +565,17 @@ module inu_tnr
   `INU_ASSERT_HOLD(in_hold, in_valid_i, in_ready_o, in_i)
   `INU_ASSERT(in_ready_needs_room, in_ready_o |-> (in_level < 2'd2))
   `INU_ASSERT(frame_starts_with_sof, (take && first_q) |-> beat.sof)
-  `INU_ASSERT(line_has_width, take |-> (beat.eol == (col_q == pairs_q - 1'b1)))
+  `INU_ASSERT(line_has_width, take |-> (beat.eol == (col_q == pairs - 1'b1)))
   `INU_ASSERT(eof_ends_line, take && beat.eof |-> beat.eol)
+  `INU_ASSERT(select_held_until_drained, !drained |=> $stable(cfg_sel_q))
+  `INU_ASSERT(select_names_frame,
+              (state_q inside {F_SETUP1, F_SETUP2, F_SETUP3, F_RUN}) |-> (cfg_sel_q == ctx_q))
 `ifndef SYNTHESIS
   // Reads of a frame stay inside its read buffer, which is not the buffer it writes
   logic [BurstAddrW-1:0] rd_span;
   logic [BurstAddrW-1:0] rd_offset;
 
-  assign rd_span   = BurstAddrW'(pref_q) * BurstAddrW'(height_q);
+  assign rd_span   = BurstAddrW'(pref_q) * BurstAddrW'(cfg_i.height);
   assign rd_offset = rd_req_o.burst - rbase_q;
 
   logic rd_take;

@@ -305,7 +305,8 @@ module inu_top
   ) u_tnr (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .ctx_cfg_i     (ctx_cfg),
+      .cfg_sel_o     (cfg_sel[CfgSelTnr]),
+      .cfg_i         (tnr_cfg),
       .ctx_err_i     (ctx_err),
       .in_valid_i    (mrg_valid),
       .in_i          (mrg_beat),
@@ -423,7 +424,6 @@ module inu_top
   assign cfg_sel[CfgSelStgRd] = '0;
   assign cfg_sel[CfgSelStgJoin] = '0;
   assign cfg_sel[CfgSelMrg] = '0;
-  assign cfg_sel[CfgSelTnr] = '0;
   assign cfg_sel[CfgSelSnr] = '0;
   assign cfg_sel[CfgSelStat] = '0;
 

@@ -26,6 +26,9 @@ module tb_tnr;
 
   // DUT
   inu_ctx_arr_t ctx_cfg;
+  logic [CtxW-1:0] cfg_sel;
+  logic [CtxW-1:0] cfg_sel_q;
+  inu_tnr_cfg_t tnr_cfg;
   inu_err_t [CtxN-1:0] ctx_err;
   logic in_valid;
   inu_pix_beat_t in_beat;
@@ -54,7 +57,8 @@ module tb_tnr;
   ) dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .ctx_cfg_i     (ctx_cfg),
+      .cfg_sel_o     (cfg_sel),
+      .cfg_i         (tnr_cfg),
       .ctx_err_i     (ctx_err),
       .in_valid_i    (in_valid),
       .in_i          (in_beat),
@@ -78,6 +82,17 @@ module tb_tnr;
       .ref_done_o    (ref_done),
       .ref_done_ctx_o(ref_done_ctx)
   );
+
+  // SETTINGS SELECT, registered as in inu_csr
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_sel_q <= '0;
+    end else begin
+      cfg_sel_q <= cfg_sel;
+    end
+  end
+
+  assign tnr_cfg = tnr_fields(ctx_cfg[cfg_sel_q]);
 
   // TEST SETTINGS
   int rlat_max;
@@ -418,7 +433,7 @@ module tb_tnr;
   always @(posedge clk_i) begin
     if (debug != 0 && in_valid && in_ready && (in_beat.sof || in_beat.eof)) begin
       $display("cycle %0d in sof %b eof %b ctx %0d tnr %b reading %b", cycle, in_beat.sof,
-               in_beat.eof, in_beat.ctx, dut.tnr_en_q, dut.reading_q);
+               in_beat.eof, in_beat.ctx, tnr_cfg.tnr_en, dut.reading_q);
     end
     if (debug != 0 && out_valid && out_ready && (out_beat.sof || out_beat.eof)) begin
       $display("cycle %0d out sof %b eof %b ctx %0d", cycle, out_beat.sof, out_beat.eof,
