@@ -136,7 +136,7 @@ Every consumer of settings gets its own fields of one context through a packed s
 
 A consumer points its select at a frame's context when that frame's first beat reaches its input, and holds the beat until the struct shows the new context. Where the stages behind the input still work on the previous frame and read settings, the consumer either lets them drain before it switches, or keeps a copy of the few fields that those stages read, or takes a second select for them. Each unit's section of its RTL says which, and the stall that a frame start costs. Settings that a stage needs before the struct can show them (the ingress checks of the first line) come from the grant, as above.
 
-``inu_tnr`` moves its select only once its 49-stage blend pipeline and its reference reader have drained, because after a frame's last beat only that pipeline reads settings (the reference writer keeps the burst address that it took with the frame's first code, and the next frame's read needs only that frame's settings and the stored settings of its buffer), so a frame's first beat is taken five cycles after it reaches the unit's input FIFO or after the previous frame has drained, whichever is later.
+``inu_tnr`` moves its select only once its 49-stage blend pipeline and its reference reader have drained, because after a frame's last beat only that pipeline reads settings (the reference writer keeps the burst address that it took with the frame's first code, and the next frame's read needs only that frame's settings and the stored settings of its buffer), so a frame's first beat is taken five cycles after it reaches the unit's input FIFO or after the previous frame has drained, whichever is later. It keeps ``COMP_G`` and ``COMP_O`` in a register behind the port, because the compander's product and sum leave no room for the input delay that layout gives a unit's ports.
 
 The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms the 64 products of the four classes and the 16 range entries once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table is built at the frame's start, before the frame's first window needs it, with the first beat held at the input while it is built.
 

@@ -98,6 +98,10 @@ module inu_tnr
   logic [14:0] rd_c0_q;
   logic [23:0] rd_ginv_q;
 
+  // Current compander, behind a port register
+  logic [15:0] cur_g_q;
+  logic [23:0] cur_o_q;
+
   ref_buf_t rb_q[2];
   logic rbuf;
   logic core_ready;
@@ -270,6 +274,14 @@ module inu_tnr
         default: state_q <= F_IDLE;
       endcase
     end
+  end
+
+  // The compander's product g * x and the sum with o take most of a cycle, which leaves no room
+  // for the input delay that a unit's ports are given in layout, so both settings are registered
+  // here. They follow cfg_i one cycle later, still two cycles ahead of a frame's first beat.
+  always_ff @(posedge clk_i) begin
+    cur_g_q <= cfg_i.comp_g;
+    cur_o_q <= cfg_i.comp_o;
   end
 
   // READ SETUP
@@ -484,8 +496,8 @@ module inu_tnr
       .rd_o_i     (rd_o_q),
       .rd_c0_i    (rd_c0_q),
       .rd_ginv_i  (rd_ginv_q),
-      .cur_g_i    (cfg_i.comp_g),
-      .cur_o_i    (cfg_i.comp_o),
+      .cur_g_i    (cur_g_q),
+      .cur_o_i    (cur_o_q),
       .cur_c0_i   (cfg_i.comp_c0),
       .cknee_i    (cfg_i.nr_cknee),
       .cslope_i   (cfg_i.nr_cslope),
