@@ -16,15 +16,16 @@ module inu_rx
     input  logic        s_tuser_i,
     input  logic        s_tlast_i,
 
-    // Contexts
-    input  logic                    enable_i,
-    input  inu_ctx_arr_t            ctx_cfg_i,
-    output logic                    ctx_alloc_o,
-    input  logic                    ctx_alloc_ok_i,
-    input  logic         [CtxW-1:0] ctx_alloc_idx_i,
-    input  logic         [     6:0] ctx_stagger_i,
-    output logic                    ctx_drop_o,
-    output logic         [CtxW-1:0] ctx_drop_idx_o,
+    // Contexts and settings
+    input  logic                      enable_i,
+    output logic                      ctx_alloc_o,
+    input  logic                      ctx_alloc_ok_i,
+    input  logic           [CtxW-1:0] ctx_alloc_idx_i,
+    input  inu_alloc_cfg_t            alloc_cfg_i,
+    output logic                      ctx_drop_o,
+    output logic           [CtxW-1:0] ctx_drop_idx_o,
+    output logic           [CtxW-1:0] cond_cfg_sel_o,
+    input  inu_cond_cfg_t             cond_cfg_i,
 
     // Ingress beats and frame events to inu_stg
     output logic          lng_valid_o,
@@ -61,11 +62,10 @@ module inu_rx
       .s_tuser_i      (s_tuser_i),
       .s_tlast_i      (s_tlast_i),
       .enable_i       (enable_i),
-      .ctx_cfg_i      (ctx_cfg_i),
       .ctx_alloc_o    (ctx_alloc_o),
       .ctx_alloc_ok_i (ctx_alloc_ok_i),
       .ctx_alloc_idx_i(ctx_alloc_idx_i),
-      .ctx_stagger_i  (ctx_stagger_i),
+      .alloc_cfg_i    (alloc_cfg_i),
       .ctx_drop_o     (ctx_drop_o),
       .ctx_drop_idx_o (ctx_drop_idx_o),
       .lng_valid_o    (lng_valid_o),
@@ -85,7 +85,8 @@ module inu_rx
   ) u_cond (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .ctx_cfg_i   (ctx_cfg_i),
+      .cfg_sel_o   (cond_cfg_sel_o),
+      .cfg_i       (cond_cfg_i),
       .pair_valid_i(pair_valid_i),
       .pair_i      (pair_i),
       .pair_ready_o(pair_ready_o),

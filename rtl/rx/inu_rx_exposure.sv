@@ -9,16 +9,15 @@ module inu_rx_exposure
     input logic clk_i,
     input logic rst_ni,
 
-    input inu_ctx_arr_t ctx_cfg_i,
-
     // Beat of this exposure in the decision stage
-    input logic                      beat_valid_i,
-    input logic                      beat_sof_i,
-    input logic                      beat_last_i,
-    input logic [     1:0][RawW-1:0] beat_pix_i,
-    input logic                      start_i,       // start of frame accepted
-    input logic [CtxW-1:0]           start_ctx_i,
-    input logic                      stop_i,        // discard the rest of the frame
+    input logic                               beat_valid_i,
+    input logic                               beat_sof_i,
+    input logic                               beat_last_i,
+    input logic          [     1:0][RawW-1:0] beat_pix_i,
+    input logic                               start_i,       // start of frame accepted
+    input logic          [CtxW-1:0]           start_ctx_i,
+    input inu_geom_cfg_t                      start_geom_i,  // geometry of that frame
+    input logic                               stop_i,        // discard the rest of the frame
 
     // Beat to inu_stg
     output logic          valid_o,
@@ -35,7 +34,10 @@ module inu_rx_exposure
     output logic                mute_o,        // the rest of the frame was dropped for overflow
     output logic                lost_o,        // the start-of-frame beat was refused
     output inu_err_t            err_cur_o,     // classes for ctx_o
-    output inu_err_t            err_new_o      // classes for start_ctx_i
+    output inu_err_t            err_new_o,     // classes for start_ctx_i
+
+    // Geometry of the frame in progress
+    output inu_geom_cfg_t geom_o
 );
 
   `include "inu_assert.svh"
@@ -57,26 +59,23 @@ module inu_rx_exposure
   logic abort_q, abort_d;
   logic out_valid_q, out_valid_d;
   inu_raw_beat_t out_q, out_d;
+  inu_geom_cfg_t geom_q, geom_d;
 
   // GEOMETRY OF THE CURRENT FRAME
-  // Values below 2 act as 2 so that the start-of-frame beat, whose new context is written in
+  // Values below 2 act as 2 so that the start-of-frame beat, whose geometry is latched in
   // this very cycle, never needs the new geometry. A WIDTH above MAX_WIDTH acts as MAX_WIDTH.
-  // verilator lint_off UNUSEDSIGNAL
-  inu_cfg_t cfg;  // geometry fields only
-  // verilator lint_on UNUSEDSIGNAL
   logic [HalfW-1:0] half;
-  logic [RowW-1:0] height;
+  logic [ RowW-1:0] height;
 
   always_comb begin
-    cfg = ctx_cfg_i[ctx_q];
-    if (cfg.width[ColW-1:1] > (ColW - 1)'(MaxHalf)) begin
+    if (geom_q.width[ColW-1:1] > (ColW - 1)'(MaxHalf)) begin
       half = HalfW'(MaxHalf);
-    end else if (cfg.width[ColW-1:1] < (ColW - 1)'(2)) begin
+    end else if (geom_q.width[ColW-1:1] < (ColW - 1)'(2)) begin
       half = HalfW'(2);
     end else begin
-      half = HalfW'(cfg.width[ColW-1:1]);
+      half = HalfW'(geom_q.width[ColW-1:1]);
     end
-    height = cfg.height;
+    height = geom_q.height;
     if (height < RowW'(2)) begin
       height = RowW'(2);
     end
@@ -106,6 +105,7 @@ module inu_rx_exposure
   always_comb begin
     active_d = active_now;
     ctx_d = ctx_q;
+    geom_d = geom_q;
     in_line_d = in_line_q;
     past_eol_d = past_eol_q;
     beat_cnt_d = beat_cnt_q;
@@ -148,6 +148,7 @@ module inu_rx_exposure
       active_d = start_i;
       if (start_i) begin
         ctx_d = start_ctx_i;
+        geom_d = start_geom_i;
         frame_mute_d = 1'b0;
         line_mute_d = 1'b0;
         past_eol_d = 1'b0;
@@ -210,6 +211,7 @@ module inu_rx_exposure
     if (!rst_ni) begin
       active_q     <= 1'b0;
       ctx_q        <= '0;
+      geom_q       <= '0;
       in_line_q    <= 1'b0;
       past_eol_q   <= 1'b0;
       beat_cnt_q   <= '0;
@@ -223,6 +225,7 @@ module inu_rx_exposure
     end else begin
       active_q     <= active_d;
       ctx_q        <= ctx_d;
+      geom_q       <= geom_d;
       in_line_q    <= in_line_d;
       past_eol_q   <= past_eol_d;
       beat_cnt_q   <= beat_cnt_d;
@@ -240,6 +243,7 @@ module inu_rx_exposure
   assign beat_o = out_q;
   assign abort_o = abort_q;
   assign ctx_o = ctx_q;
+  assign geom_o = geom_q;
   assign lines_o = line_cnt_q;
   assign lines_next_o = line_cnt_d;
   assign mute_o = drop_first;
@@ -250,18 +254,10 @@ module inu_rx_exposure
   logic [HalfW-1:0] out_pos;
   logic [HalfW-1:0] out_pos_q;
   logic line_open_q;
-  logic [HalfW-1:0] out_half;
 
-  always_comb begin
-    out_pos = out_q.sol ? HalfW'(1) : out_pos_q + 1'b1;
-    if (ctx_cfg_i[out_q.ctx].width[ColW-1:1] > (ColW - 1)'(MaxHalf)) begin
-      out_half = HalfW'(MaxHalf);
-    end else if (ctx_cfg_i[out_q.ctx].width[ColW-1:1] < (ColW - 1)'(2)) begin
-      out_half = HalfW'(2);
-    end else begin
-      out_half = HalfW'(ctx_cfg_i[out_q.ctx].width[ColW-1:1]);
-    end
-  end
+  // The geometry register changes with the start-of-frame beat that enters out_q, so half
+  // always belongs to the beat in out_q.
+  assign out_pos = out_q.sol ? HalfW'(1) : out_pos_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,10 +278,10 @@ module inu_rx_exposure
 
   `INU_ASSERT(sol_on_first_beat, out_valid_q && !line_open_q |-> out_q.sol)
   `INU_ASSERT(sof_has_sol, out_valid_q && out_q.sof |-> out_q.sol)
-  `INU_ASSERT(no_beat_past_half, out_valid_q |-> out_pos <= out_half)
-  `INU_ASSERT(eol_on_half, out_valid_q && (out_pos == out_half) |-> out_q.eol)
+  `INU_ASSERT(no_beat_past_half, out_valid_q |-> out_pos <= half)
+  `INU_ASSERT(eol_on_half, out_valid_q && (out_pos == half) |-> out_q.eol)
   if (LONG) begin : g_long_eol
-    `INU_ASSERT(long_eol_only_on_half, out_valid_q && out_q.eol |-> out_pos == out_half)
+    `INU_ASSERT(long_eol_only_on_half, out_valid_q && out_q.eol |-> out_pos == half)
   end
   `INU_ASSERT(drop_first_not_lost, !(drop_first && lost))
   `INU_ASSERT_KNOWN(valid_known, out_valid_q)

@@ -19,14 +19,13 @@ module inu_rx_ingress
     input  logic        s_tlast_i,
 
     // Contexts
-    input  logic                    enable_i,
-    input  inu_ctx_arr_t            ctx_cfg_i,
-    output logic                    ctx_alloc_o,
-    input  logic                    ctx_alloc_ok_i,
-    input  logic         [CtxW-1:0] ctx_alloc_idx_i,
-    input  logic         [     6:0] ctx_stagger_i,    // stagger that a grant commits
-    output logic                    ctx_drop_o,
-    output logic         [CtxW-1:0] ctx_drop_idx_o,
+    input  logic                      enable_i,
+    output logic                      ctx_alloc_o,
+    input  logic                      ctx_alloc_ok_i,
+    input  logic           [CtxW-1:0] ctx_alloc_idx_i,
+    input  inu_alloc_cfg_t            alloc_cfg_i,      // settings that a grant commits
+    output logic                      ctx_drop_o,
+    output logic           [CtxW-1:0] ctx_drop_idx_o,
 
     // Beats and frame events to inu_stg
     output logic          lng_valid_o,
@@ -66,7 +65,9 @@ module inu_rx_ingress
   endfunction
 
   // INPUT REGISTER
+  // The enable is sampled with the beat, so no path runs from enable_i to the context request.
   logic tready_q;
+  logic in_enable_q;
   logic in_valid_q;
   logic in_dest_q;
   logic in_user_q;
@@ -75,17 +76,19 @@ module inu_rx_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tready_q   <= 1'b0;
-      in_valid_q <= 1'b0;
-      in_dest_q  <= 1'b0;
-      in_user_q  <= 1'b0;
-      in_last_q  <= 1'b0;
+      tready_q    <= 1'b0;
+      in_enable_q <= 1'b0;
+      in_valid_q  <= 1'b0;
+      in_dest_q   <= 1'b0;
+      in_user_q   <= 1'b0;
+      in_last_q   <= 1'b0;
     end else begin
-      tready_q   <= 1'b1;
-      in_valid_q <= s_tvalid_i && tready_q;
-      in_dest_q  <= s_tdest_i;
-      in_user_q  <= s_tuser_i;
-      in_last_q  <= s_tlast_i;
+      tready_q    <= 1'b1;
+      in_enable_q <= enable_i;
+      in_valid_q  <= s_tvalid_i && tready_q;
+      in_dest_q   <= s_tdest_i;
+      in_user_q   <= s_tuser_i;
+      in_last_q   <= s_tlast_i;
     end
   end
 
@@ -105,10 +108,14 @@ module inu_rx_ingress
   logic lng_start;
   logic sht_start;
   logic sht_pair;
+  logic sht_inherit;
   logic [CtxW-1:0] sht_start_ctx;
+  inu_geom_cfg_t alloc_geom;
+  inu_geom_cfg_t sht_start_geom;
   logic release_req;
 
   logic [CtxW-1:0] lng_ctx;
+  inu_geom_cfg_t lng_geom;
   logic [RowW-1:0] lng_lines;
   logic lng_line_end;
   logic [RowW-1:0] lng_lines_next;
@@ -124,8 +131,10 @@ module inu_rx_ingress
 
   assign lng_beat = in_valid_q && !in_dest_q;
   assign sht_beat = in_valid_q && in_dest_q;
-  assign lng_sof  = lng_beat && in_user_q;
-  assign sht_sof  = sht_beat && in_user_q;
+  assign lng_sof = lng_beat && in_user_q;
+  assign sht_sof = sht_beat && in_user_q;
+
+  assign alloc_geom = '{width: alloc_cfg_i.width, height: alloc_cfg_i.height};
 
   inu_rx_exposure #(
       .MAX_WIDTH(MAX_WIDTH),
@@ -134,19 +143,20 @@ module inu_rx_ingress
   ) u_lng (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .ctx_cfg_i   (ctx_cfg_i),
       .beat_valid_i(lng_beat),
       .beat_sof_i  (in_user_q),
       .beat_last_i (in_last_q),
       .beat_pix_i  (in_pix_q),
       .start_i     (lng_start),
       .start_ctx_i (ctx_alloc_idx_i),
+      .start_geom_i(alloc_geom),
       .stop_i      (release_req),
       .valid_o     (lng_valid_o),
       .beat_o      (lng_o),
       .ready_i     (lng_ready_i),
       .abort_o     (lng_abort_o),
       .ctx_o       (lng_ctx),
+      .geom_o      (lng_geom),
       .lines_o     (lng_lines),
       .line_end_o  (lng_line_end),
       .lines_next_o(lng_lines_next),
@@ -166,19 +176,20 @@ module inu_rx_ingress
   ) u_sht (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .ctx_cfg_i   (ctx_cfg_i),
       .beat_valid_i(sht_beat),
       .beat_sof_i  (in_user_q),
       .beat_last_i (in_last_q),
       .beat_pix_i  (in_pix_q),
       .start_i     (sht_start),
       .start_ctx_i (sht_start_ctx),
+      .start_geom_i(sht_start_geom),
       .stop_i      (1'b0),
       .valid_o     (sht_valid_o),
       .beat_o      (sht_o),
       .ready_i     (sht_ready_i),
       .abort_o     (),
       .ctx_o       (sht_ctx),
+      .geom_o      (),
       .lines_o     (),
       .line_end_o  (),
       .lines_next_o(),
@@ -197,8 +208,7 @@ module inu_rx_ingress
   logic closed_q, closed_d;  // close sent or pending
   lng_evt_e pend_q, pend_d;
   logic tracked_now;
-  // The stagger of the tracked long frame is kept from its grant, so a short
-  // start of frame pairs without reading the settings port.
+  // The stagger of the tracked long frame is kept from its grant.
   logic [6:0] stagger_q;
   logic [RowW-1:0] stagger_lo;
   logic [RowW-1:0] stagger_hi;
@@ -218,14 +228,18 @@ module inu_rx_ingress
     stagger_lo = RowW'(stagger_q);
     stagger_hi = RowW'(stagger_q) + RowW'(2);
     stagger_release = RowW'(stagger_q) + RowW'(3);
-    qualify = tracked_now && !paired_q && (lng_lines >= stagger_lo) && (lng_lines <= stagger_hi);
+    qualify = tracked_q && !paired_q && (lng_lines >= stagger_lo) && (lng_lines <= stagger_hi);
 
-    // context requests, granted in the same cycle
-    ctx_alloc_o = enable_i && (lng_sof || (sht_sof && !qualify));
-    lng_start = lng_sof && enable_i && ctx_alloc_ok_i;
-    sht_pair = sht_sof && enable_i && qualify;
-    sht_start = sht_pair || (sht_sof && enable_i && ctx_alloc_ok_i);
-    sht_start_ctx = sht_pair ? lng_ctx : ctx_alloc_idx_i;
+    // Context requests, granted in the same cycle. The request reads no ready of this cycle.
+    // A short start of frame that qualifies in the cycle that inu_stg refuses the first beat
+    // of its long frame takes over the context of that lost frame and goes out unpaired.
+    ctx_alloc_o = in_enable_q && (lng_sof || (sht_sof && !qualify));
+    lng_start = lng_sof && in_enable_q && ctx_alloc_ok_i;
+    sht_pair = sht_sof && in_enable_q && qualify && !lng_lost;
+    sht_inherit = sht_sof && in_enable_q && qualify && lng_lost;
+    sht_start = sht_pair || sht_inherit || (sht_sof && in_enable_q && !qualify && ctx_alloc_ok_i);
+    sht_start_ctx = (sht_pair || sht_inherit) ? lng_ctx : ctx_alloc_idx_i;
+    sht_start_geom = (sht_pair || sht_inherit) ? lng_geom : alloc_geom;
 
     // Events of the tracked long frame. A close that follows an overflow drop or a cut can go
     // out at once. A close or release caused by this cycle's beat must follow that beat, so it
@@ -258,8 +272,8 @@ module inu_rx_ingress
       pend_d = new_later;
     end
 
-    // A released or lost long frame returns its context at once.
-    drop_d = (fev_d.kind == FEV_LNG_RELEASE) || lng_lost;
+    // A released or lost long frame returns its context at once, unless a short frame took it.
+    drop_d = (fev_d.kind == FEV_LNG_RELEASE) || (lng_lost && !sht_inherit);
 
     tracked_d = tracked_now && !release_req;
     paired_d = paired_q || sht_pair;
@@ -292,7 +306,7 @@ module inu_rx_ingress
       drop_q      <= drop_d;
       drop_idx_q  <= lng_ctx;
       if (lng_start) begin
-        stagger_q <= ctx_stagger_i;
+        stagger_q <= alloc_cfg_i.stagger;
       end
     end
   end
@@ -416,6 +430,9 @@ module inu_rx_ingress
 
   `INU_ASSERT(tready_low_after_release, $rose(rst_ni) |-> !s_tready_o)
   `INU_ASSERT(one_beat_a_cycle, !(lng_valid_o && sht_valid_o))
+  // inu_stg answers a long beat without looking at the event or abort of its cycle
+  `INU_ASSERT(long_event_only_on_sof, lng_valid_o && !lng_o.sof |-> !fev_o.kind[FevLngBit])
+  `INU_ASSERT(abort_only_on_sol, lng_valid_o && !(lng_o.sol || lng_o.sof) |-> !lng_abort_o)
   `INU_ASSERT(drop_only_busy_range, ctx_drop_o |-> ctx_drop_idx_o < CtxW'(CtxN))
   `INU_ASSERT(release_drops_context,
               (fev_o.kind == FEV_LNG_RELEASE) |-> ctx_drop_o && (ctx_drop_idx_o == fev_o.ctx))

@@ -175,13 +175,14 @@ module inu_top
       .s_tuser_i      (s_axis_tuser_i),
       .s_tlast_i      (s_axis_tlast_i),
       .enable_i       (enable),
-      .ctx_cfg_i      (ctx_cfg),
       .ctx_alloc_o    (ctx_alloc),
       .ctx_alloc_ok_i (ctx_alloc_ok),
       .ctx_alloc_idx_i(ctx_alloc_idx),
-      .ctx_stagger_i  (ctx_stagger),
+      .alloc_cfg_i    (alloc_cfg),
       .ctx_drop_o     (ctx_drop),
       .ctx_drop_idx_o (ctx_drop_idx),
+      .cond_cfg_sel_o (cfg_sel[CfgSelCond]),
+      .cond_cfg_i     (cond_cfg),
       .lng_valid_o    (lng_valid),
       .lng_o          (lng_beat),
       .lng_ready_i    (lng_ready),
@@ -419,7 +420,6 @@ module inu_top
   );
 
   // Consumers not yet on their own settings ports select context 0
-  assign cfg_sel[CfgSelCond] = '0;
   assign cfg_sel[CfgSelStgRd] = '0;
   assign cfg_sel[CfgSelStgJoin] = '0;
   assign cfg_sel[CfgSelMrg] = '0;

@@ -60,6 +60,9 @@ module tb_inu_rx;
   logic lin_ready = 1'b1;
   inu_err_evt_t err;
   logic nocontext;
+  logic [CtxW-1:0] cond_sel;
+  logic [CtxW-1:0] cond_sel_q;
+  inu_cond_cfg_t cond_cfg;
 
   inu_rx #(
       .MAX_WIDTH(MAX_WIDTH),
@@ -74,13 +77,14 @@ module tb_inu_rx;
       .s_tuser_i      (s_tuser),
       .s_tlast_i      (s_tlast),
       .enable_i       (enable),
-      .ctx_cfg_i      (ctx_cfg),
       .ctx_alloc_o    (ctx_alloc),
       .ctx_alloc_ok_i (ctx_alloc_ok),
       .ctx_alloc_idx_i(ctx_alloc_idx),
-      .ctx_stagger_i  (commit_cfg.stagger),
+      .alloc_cfg_i    (alloc_fields(commit_cfg)),
       .ctx_drop_o     (ctx_drop),
       .ctx_drop_idx_o (ctx_drop_idx),
+      .cond_cfg_sel_o (cond_sel),
+      .cond_cfg_i     (cond_cfg),
       .lng_valid_o    (lng_valid),
       .lng_o          (lng_beat),
       .lng_ready_i    (lng_ready),
@@ -98,6 +102,14 @@ module tb_inu_rx;
       .err_o          (err),
       .nocontext_o    (nocontext)
   );
+
+  // SETTINGS SELECT, registered as inu_csr does
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cond_sel_q <= '0;
+    else cond_sel_q <= cond_sel;
+  end
+
+  assign cond_cfg = cond_fields(ctx_cfg[cond_sel_q]);
 
   // CONTEXT STUB: lowest free context, settings copied at the grant
   inu_cfg_t commit_cfg;
@@ -211,6 +223,11 @@ module tb_inu_rx;
   bit trk_paired;
   bit trk_closed;
   int trk_stagger;
+  // long frame whose start of frame was refused by the beat before
+  bit lost_valid;
+  int lost_fid;
+  int lost_lines;
+  int lost_stagger;
 
   function automatic void add_err(input int f, input int cls);
     exp_err[f] = exp_err[f] | (1 << cls);
@@ -242,6 +259,7 @@ module tb_inu_rx;
     live = '{0, 0};
     in_line = '{0, 0};
     trk_valid = 0;
+    lost_valid = 0;
     m_busy = 0;
   endfunction
 
@@ -250,6 +268,9 @@ module tb_inu_rx;
     bit full;
     bit early;
     bit emit;
+    bit lost_prev;
+    lost_prev  = lost_valid;
+    lost_valid = 0;
     if (sof) begin
       // frame in progress is cut
       if (live[e]) begin
@@ -273,8 +294,16 @@ module tb_inu_rx;
           trk_stagger = m_stagger;
         end
       end else if (enable) begin
-        if (trk_valid && !trk_paired && lines[L] >= trk_stagger && lines[L] <= trk_stagger + 2)
-        begin
+        if (lost_prev && lost_lines >= lost_stagger && lost_lines <= lost_stagger + 2) begin
+          // the short frame takes over the context of the long frame refused just before
+          live[S] = 1;
+          fid[S] = lost_fid;
+          exp_q[S].push_back($sformatf("E ABSENT f%0d", fid[S]));
+          add_err(fid[S], ERR_MISSING);
+          exp_drop.delete(lost_fid);
+          m_busy++;
+        end else if (trk_valid && !trk_paired && lines[L] >= trk_stagger &&
+                     lines[L] <= trk_stagger + 2) begin
           trk_paired = 1;
           live[S] = 1;
           fid[S] = fid[L];
@@ -328,6 +357,10 @@ module tb_inu_rx;
           m_busy--;
           trk_valid = 0;
           live[L] = 0;
+          lost_valid = 1;
+          lost_fid = fid[L];
+          lost_lines = last ? 1 : 0;
+          lost_stagger = trk_stagger;
           return;
         end else if (sol) begin
           frame_mute[e] = 1;
@@ -363,6 +396,7 @@ module tb_inu_rx;
   bit refuse_next = 0;
 
   task automatic idle(input int n);
+    if (n > 0) lost_valid = 0;
     repeat (n) begin
       @(posedge clk_i);
       #1;
@@ -770,6 +804,18 @@ module tb_inu_rx;
     for (int n = 4; n < 8; n++) line(L, 8);
     check("overflow on an early last beat and a short start of frame");
     free_contexts();
+    set_geom(16, 8, 0);
+    refuse_next = 1;
+    beat(L, 1, 0);
+    line(S, 8, 1);
+    for (int n = 1; n < 8; n++) begin
+      line(L, 8);
+      line(S, 8);
+    end
+    frame_pair(0, 1);
+    check("short start of frame right after a refused long start of frame");
+    free_contexts();
+    set_geom(16, 8, 2);
 
     // enable between the two starts of frame
     enable = 1'b0;
