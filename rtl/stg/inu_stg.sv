@@ -6,10 +6,15 @@ module inu_stg
     parameter int unsigned IN_BITS     = 12,
     parameter int unsigned MAX_STAGGER = 64
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input inu_ctx_arr_t                  ctx_cfg_i,
-    input logic         [BurstAddrW-1:0] ring_base_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic [BurstAddrW-1:0] ring_base_i,
+
+    // settings of the ring reader and the join
+    output logic          [CtxW-1:0] rd_cfg_sel_o,
+    input  inu_geom_cfg_t            rd_cfg_i,
+    output logic          [CtxW-1:0] join_cfg_sel_o,
+    input  inu_geom_cfg_t            join_cfg_i,
 
     // ingress
     input  logic          lng_valid_i,
@@ -69,6 +74,8 @@ module inu_stg
   logic [SeqW-1:0] alloc_seq;
   logic drop_lines;
   logic kill_open;
+  logic drop_lines_pre;
+  logic kill_open_pre;
   logic frame_start;
   logic frame_ok;
   logic [CtxW-1:0] frame_ctx;
@@ -86,41 +93,44 @@ module inu_stg
       .IN_BITS(IN_BITS),
       .PITCH  (Pitch)
   ) u_wr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ring_base_i   (ring_base_i),
-      .lng_valid_i   (lng_valid_i),
-      .lng_i         (lng_i),
-      .lng_ready_o   (lng_ready_o),
-      .lng_abort_i   (lng_abort_i),
-      .slot_avail_i  (slot_avail),
-      .alloc_seq_i   (alloc_seq),
-      .drop_lines_i  (drop_lines),
-      .kill_open_i   (kill_open),
-      .frame_start_o (frame_start),
-      .frame_ok_o    (frame_ok),
-      .frame_ctx_o   (frame_ctx),
-      .line_alloc_o  (line_alloc),
-      .open_valid_o  (open_valid),
-      .open_seq_o    (open_seq),
-      .line_bad_o    (line_bad),
-      .line_bad_seq_o(line_bad_seq),
-      .rsp_bad_o     (rsp_bad),
-      .rsp_bad_seq_o (rsp_bad_seq),
-      .rsp_bad_ctx_o (rsp_bad_ctx),
-      .done_seq_o    (done_seq),
-      .wr_req_valid_o(wr_req_valid_o),
-      .wr_req_o      (wr_req_o),
-      .wr_req_ready_i(wr_req_ready_i),
-      .wr_pop_i      (wr_pop_i),
-      .wr_dat_o      (wr_dat_o),
-      .wr_rsp_valid_i(wr_rsp_valid_i),
-      .wr_rsp_err_i  (wr_rsp_err_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ring_base_i     (ring_base_i),
+      .lng_valid_i     (lng_valid_i),
+      .lng_i           (lng_i),
+      .lng_ready_o     (lng_ready_o),
+      .lng_abort_i     (lng_abort_i),
+      .slot_avail_i    (slot_avail),
+      .alloc_seq_i     (alloc_seq),
+      .drop_lines_i    (drop_lines),
+      .kill_open_i     (kill_open),
+      .drop_lines_pre_i(drop_lines_pre),
+      .kill_open_pre_i (kill_open_pre),
+      .frame_start_o   (frame_start),
+      .frame_ok_o      (frame_ok),
+      .frame_ctx_o     (frame_ctx),
+      .line_alloc_o    (line_alloc),
+      .open_valid_o    (open_valid),
+      .open_seq_o      (open_seq),
+      .line_bad_o      (line_bad),
+      .line_bad_seq_o  (line_bad_seq),
+      .rsp_bad_o       (rsp_bad),
+      .rsp_bad_seq_o   (rsp_bad_seq),
+      .rsp_bad_ctx_o   (rsp_bad_ctx),
+      .done_seq_o      (done_seq),
+      .wr_req_valid_o  (wr_req_valid_o),
+      .wr_req_o        (wr_req_o),
+      .wr_req_ready_i  (wr_req_ready_i),
+      .wr_pop_i        (wr_pop_i),
+      .wr_dat_o        (wr_dat_o),
+      .wr_rsp_valid_i  (wr_rsp_valid_i),
+      .wr_rsp_err_i    (wr_rsp_err_i)
   );
 
   // FRAME QUEUES AND SLOTS
   logic head_valid;
   logic [CtxW-1:0] head_ctx;
+  logic [CtxW-1:0] head_ctx_next;
   logic head_paired;
   logic [SeqW-1:0] head_first;
   logic [RowW-1:0] head_lines;
@@ -156,8 +166,11 @@ module inu_stg
       .alloc_seq_o     (alloc_seq),
       .drop_lines_o    (drop_lines),
       .kill_open_o     (kill_open),
+      .drop_lines_pre_o(drop_lines_pre),
+      .kill_open_pre_o (kill_open_pre),
       .head_valid_o    (head_valid),
       .head_ctx_o      (head_ctx),
+      .head_ctx_next_o (head_ctx_next),
       .head_paired_o   (head_paired),
       .head_first_o    (head_first),
       .head_lines_o    (head_lines),
@@ -192,10 +205,12 @@ module inu_stg
   ) u_rd (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .ctx_cfg_i       (ctx_cfg_i),
       .ring_base_i     (ring_base_i),
+      .cfg_sel_o       (rd_cfg_sel_o),
+      .cfg_i           (rd_cfg_i),
       .head_valid_i    (head_valid),
       .head_ctx_i      (head_ctx),
+      .head_ctx_next_i (head_ctx_next),
       .head_paired_i   (head_paired),
       .head_first_i    (head_first),
       .head_lines_i    (head_lines),
@@ -261,26 +276,28 @@ module inu_stg
   inu_stg_join #(
       .IN_BITS(IN_BITS)
   ) u_join (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ctx_cfg_i    (ctx_cfg_i),
-      .sht_valid_i  (sht_head_valid),
-      .sht_i        (sht_head),
-      .sht_pop_o    (sht_pop),
-      .head_valid_i (head_valid),
-      .head_ctx_i   (head_ctx),
-      .head_paired_i(head_paired),
-      .desc_valid_i (desc_valid),
-      .desc_absent_i(desc_absent),
-      .desc_pop_o   (desc_pop),
-      .lng_valid_i  (lng_valid),
-      .lng_data_i   (lng_data),
-      .lng_err_i    (lng_err),
-      .lng_pop_o    (lng_pop),
-      .frame_end_o  (frame_end),
-      .pair_valid_o (pair_valid_o),
-      .pair_o       (pair_o),
-      .pair_ready_i (pair_ready_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_sel_o      (join_cfg_sel_o),
+      .cfg_i          (join_cfg_i),
+      .sht_valid_i    (sht_head_valid),
+      .sht_i          (sht_head),
+      .sht_pop_o      (sht_pop),
+      .head_valid_i   (head_valid),
+      .head_ctx_i     (head_ctx),
+      .head_ctx_next_i(head_ctx_next),
+      .head_paired_i  (head_paired),
+      .desc_valid_i   (desc_valid),
+      .desc_absent_i  (desc_absent),
+      .desc_pop_o     (desc_pop),
+      .lng_valid_i    (lng_valid),
+      .lng_data_i     (lng_data),
+      .lng_err_i      (lng_err),
+      .lng_pop_o      (lng_pop),
+      .frame_end_o    (frame_end),
+      .pair_valid_o   (pair_valid_o),
+      .pair_o         (pair_o),
+      .pair_ready_i   (pair_ready_i)
   );
 
   // RING ERRORS

@@ -6,9 +6,12 @@ module inu_stg_join
     localparam int unsigned BeatW   = 2 * IN_BITS,
     localparam int unsigned EntryW  = BeatW + 2
 ) (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input inu_ctx_arr_t ctx_cfg_i,
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Settings of the context that cfg_sel_o named in the cycle before
+    output logic          [CtxW-1:0] cfg_sel_o,
+    input  inu_geom_cfg_t            cfg_i,
 
     // short FIFO head: sof, sol, two raw pixels
     input  logic              sht_valid_i,
@@ -18,6 +21,7 @@ module inu_stg_join
     // head of the short-frame queue
     input logic            head_valid_i,
     input logic [CtxW-1:0] head_ctx_i,
+    input logic [CtxW-1:0] head_ctx_next_i,
     input logic            head_paired_i,
 
     // ring reader
@@ -68,11 +72,23 @@ module inu_stg_join
   assign h_mark = h_sof || h_sol;
   assign out_free = !out_full;
 
-  // Only the geometry of the frame is used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  inu_cfg_t cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign cfg = ctx_cfg_i[head_ctx_i];
+  // SETTINGS SELECT
+  // The select follows the head of the short-frame queue, and a frame starts only once cfg_i
+  // shows its context (cfg_ctx_q, as inu_csr registers the select).
+  logic [CtxW-1:0] sel_q;
+  logic [CtxW-1:0] cfg_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+      cfg_ctx_q <= '0;
+    end else begin
+      sel_q <= head_ctx_next_i;
+      cfg_ctx_q <= sel_q;
+    end
+  end
+
+  assign cfg_sel_o = sel_q;
 
   // BEAT DECISION
   logic start;
@@ -121,7 +137,7 @@ module inu_stg_join
       if (sht_valid_i) begin
         if (!h_sof) begin
           drop = 1'b1;
-        end else if (head_valid_i) begin
+        end else if (head_valid_i && (cfg_ctx_q == head_ctx_i)) begin
           start = 1'b1;
         end
       end
@@ -195,8 +211,8 @@ module inu_stg_join
         frame_q <= 1'b1;
         paired_q <= head_paired_i;
         ctx_q <= head_ctx_i;
-        beats_q <= cfg.width >> 1;
-        last_row_q <= cfg.height - 1'b1;
+        beats_q <= cfg_i.width >> 1;
+        last_row_q <= cfg_i.height - 1'b1;
         row_q <= '0;
         col_q <= '0;
         known_q <= 1'b0;

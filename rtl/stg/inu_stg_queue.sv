@@ -24,10 +24,13 @@ module inu_stg_queue
     output logic [SeqW-1:0] alloc_seq_o,
     output logic            drop_lines_o,
     output logic            kill_open_o,
+    output logic            drop_lines_pre_o,  // the two above without this cycle's frame event
+    output logic            kill_open_pre_o,
 
     // head of the short-frame queue and its long frame
     output logic            head_valid_o,
     output logic [CtxW-1:0] head_ctx_o,
+    output logic [CtxW-1:0] head_ctx_next_o,  // head context in the next cycle
     output logic            head_paired_o,
     output logic [SeqW-1:0] head_first_o,
     output logic [RowW-1:0] head_lines_o,
@@ -106,11 +109,12 @@ module inu_stg_queue
   assign used = alloc_q - free_q;
   assign slot_avail_o = !used[SeqW-1];
   assign alloc_seq_o = alloc_q;
-  assign drop_lines_o = !latest_valid_q || lng_q[latest_q].closed || lng_q[latest_q].released ||
-                        fev_lng || end_latest;
+  assign drop_lines_pre_o = !latest_valid_q || lng_q[latest_q].closed ||
+                            lng_q[latest_q].released || end_latest;
+  assign kill_open_pre_o = !latest_valid_q || lng_q[latest_q].released || end_latest;
+  assign drop_lines_o = drop_lines_pre_o || fev_lng;
   // Of the long-frame events, bit 0 marks the release (the kinds are listed in the package).
-  assign kill_open_o = !latest_valid_q || lng_q[latest_q].released ||
-                       (fev_lng && fev_i.kind[0]) || end_latest;
+  assign kill_open_o = kill_open_pre_o || (fev_lng && fev_i.kind[0]);
 
   // FRAME EVENTS AND RELEASES
   // A release marks only the first slot of its range in the slot table, and the free pointer
@@ -226,6 +230,12 @@ module inu_stg_queue
   assign head_first_o = lng_q[head_ctx].first;
   assign head_lines_o = lng_q[head_ctx].lines;
   assign head_closed_o = lng_q[head_ctx].closed;
+
+  // The settings selects of the ring reader and the join follow the head one cycle early.
+  logic [SfqW-1:0] sfq_rd_next;
+  assign sfq_rd_next = sfq_rd_q + SfqW'(frame_end_i);
+  assign head_ctx_next_o = (sfq_push && (sfq_wr_q == sfq_rd_next)) ? sfq_entry[CtxW:1] :
+                                                                     sfq_q[sfq_rd_next][CtxW:1];
 
   // SLOT TABLE
   // Marks name a slot by its index, so the wrap bit of the sequence is not needed.

@@ -7,14 +7,18 @@ module inu_stg_rd
     localparam int unsigned SeqW = 8,
     localparam int unsigned BeatW = 2 * IN_BITS
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input inu_ctx_arr_t                  ctx_cfg_i,
-    input logic         [BurstAddrW-1:0] ring_base_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic [BurstAddrW-1:0] ring_base_i,
+
+    // Settings of the context that cfg_sel_o named in the cycle before
+    output logic          [CtxW-1:0] cfg_sel_o,
+    input  inu_geom_cfg_t            cfg_i,
 
     // head frame and slot status
     input  logic            head_valid_i,
     input  logic [CtxW-1:0] head_ctx_i,
+    input  logic [CtxW-1:0] head_ctx_next_i,
     input  logic            head_paired_i,
     input  logic [SeqW-1:0] head_first_i,
     input  logic [RowW-1:0] head_lines_i,
@@ -88,6 +92,7 @@ module inu_stg_rd
   logic [OffW-1:0] slot_off_q;
   logic [SeqW-1:0] seq_q;
   logic [CtxW-1:0] ctx_q;
+  logic [12:0] line_beats_q;
 
   // READ FIFO POINTERS, in bursts
   logic [PosW-1:0] res_q;  // next position to reserve
@@ -133,14 +138,29 @@ module inu_stg_rd
 
   assign req_free = !req_valid_q || rd_req_ready_i;
 
+  // SETTINGS SELECT
+  // The select follows the head of the short-frame queue. inu_csr registers it, so cfg_ctx_q
+  // is the context that cfg_i shows, and a frame's geometry is read once cfg_i shows its head.
+  logic [CtxW-1:0] sel_q;
+  logic [CtxW-1:0] cfg_ctx_q;
+  logic cfg_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+      cfg_ctx_q <= '0;
+    end else begin
+      sel_q <= head_ctx_next_i;
+      cfg_ctx_q <= sel_q;
+    end
+  end
+
+  assign cfg_sel_o = sel_q;
+  assign cfg_ready = (cfg_ctx_q == head_ctx_i);
+
   // LINE WALK
   logic in_ring;
-  // Only the geometry of the head frame is used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  inu_cfg_t cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfg = ctx_cfg_i[head_ctx_i];
   assign look_seq_o = head_first_i + SeqW'(line_q);
   assign in_ring = (line_q < head_lines_i);
 
@@ -166,7 +186,7 @@ module inu_stg_rd
     end else begin
       unique case (state_q)
         RD_IDLE: begin
-          if (head_valid_i && head_paired_i) begin
+          if (head_valid_i && head_paired_i && cfg_ready) begin
             state_d = RD_SIZE;
           end
         end
@@ -224,13 +244,15 @@ module inu_stg_rd
       slot_off_q <= '0;
       seq_q <= '0;
       ctx_q <= '0;
+      line_beats_q <= '0;
     end else begin
       state_q <= state_d;
       line_q  <= line_d;
       burst_q <= burst_d;
       if (state_q == RD_SIZE) begin
-        height_q <= cfg.height;
-        bits_q <= BitsW'(cfg.width) * BitsW'(IN_BITS);
+        height_q <= cfg_i.height;
+        bits_q <= BitsW'(cfg_i.width) * BitsW'(IN_BITS);
+        line_beats_q <= 13'(cfg_i.width >> 1);
         ctx_q <= head_ctx_i;
       end
       if (state_q == RD_BURSTS) begin
@@ -414,10 +436,6 @@ module inu_stg_rd
   end
 
   // UNPACK
-  logic [12:0] line_beats;
-
-  assign line_beats = 13'(cfg.width >> 1);
-
   inu_unpack #(
       .BEAT_W(BeatW)
   ) u_unpack (
@@ -433,7 +451,7 @@ module inu_stg_rd
       .out_data_o  (lng_data_o),
       .out_err_o   (lng_err_o),
       .out_ready_i (lng_pop_i),
-      .line_beats_i(line_beats),
+      .line_beats_i(line_beats_q),
       .out_last_o  (lng_last_unused)
   );
 
@@ -505,5 +523,7 @@ module inu_stg_rd
   `INU_ASSERT(desc_no_underflow, !(desc_pop_i && !desc_valid_o))
   `INU_ASSERT(lng_no_underflow, !(lng_pop_i && !lng_valid_o))
   `INU_ASSERT(no_decide_without_head, !((state_q == RD_DECIDE) && !head_valid_i))
+  `INU_ASSERT(size_of_head, (state_q == RD_SIZE) |-> cfg_ready)
+  `INU_ASSERT(select_one_ahead, sel_q == head_ctx_i)
 
 endmodule

@@ -17,22 +17,24 @@ module inu_stg_wr
     input  logic          lng_abort_i,
 
     // ring and frame queue
-    input  logic            slot_avail_i,    // a free slot for a new line
-    input  logic [SeqW-1:0] alloc_seq_i,     // slot of the next line
-    input  logic            drop_lines_i,    // latest long frame takes no more lines
-    input  logic            kill_open_i,     // latest long frame released
-    output logic            frame_start_o,   // long start of frame presented
-    output logic            frame_ok_o,      // and accepted
+    input  logic            slot_avail_i,      // a free slot for a new line
+    input  logic [SeqW-1:0] alloc_seq_i,       // slot of the next line
+    input  logic            drop_lines_i,      // latest long frame takes no more lines
+    input  logic            kill_open_i,       // latest long frame released
+    input  logic            drop_lines_pre_i,  // the two above before this cycle's frame event
+    input  logic            kill_open_pre_i,
+    output logic            frame_start_o,     // long start of frame presented
+    output logic            frame_ok_o,        // and accepted
     output logic [CtxW-1:0] frame_ctx_o,
-    output logic            line_alloc_o,    // line accepted, slot alloc_seq_i taken
-    output logic            open_valid_o,    // a line is being received
+    output logic            line_alloc_o,      // line accepted, slot alloc_seq_i taken
+    output logic            open_valid_o,      // a line is being received
     output logic [SeqW-1:0] open_seq_o,
-    output logic            line_bad_o,      // open line lost its tail
+    output logic            line_bad_o,        // open line lost its tail
     output logic [SeqW-1:0] line_bad_seq_o,
-    output logic            rsp_bad_o,       // failed write of a slot
+    output logic            rsp_bad_o,         // failed write of a slot
     output logic [SeqW-1:0] rsp_bad_seq_o,
     output logic [CtxW-1:0] rsp_bad_ctx_o,
-    output logic [SeqW-1:0] done_seq_o,      // slots before this have every write response
+    output logic [SeqW-1:0] done_seq_o,        // slots before this have every write response
 
     // memory
     output logic          wr_req_valid_o,
@@ -77,20 +79,15 @@ module inu_stg_wr
                      (tail_open_q && (tail_word_q < WordW'(BurstBeats - 4)));
 
   // A sol beat of a frame that takes no more lines and a beat outside a line
-  // are taken and dropped.
+  // are taken and dropped. inu_rx sends a long-frame event only with a start of frame and an
+  // abort only with a line start, so the ready reads neither and no input but sol and sof.
   always_comb begin
-    discard = 1'b0;
-    lng_ready_o = 1'b1;
     if (is_sol) begin
-      if (!lng_i.sof && drop_lines_i) begin
-        discard = 1'b1;
-      end else begin
-        lng_ready_o = slot_avail_i && room_line;
-      end
-    end else if (!line_open_q || kill_open_i || lng_abort_i) begin
-      discard = 1'b1;
+      discard = !lng_i.sof && drop_lines_i;
+      lng_ready_o = (!lng_i.sof && drop_lines_pre_i) || (slot_avail_i && room_line);
     end else begin
-      lng_ready_o = room_beat;
+      discard = !line_open_q || kill_open_i || lng_abort_i;
+      lng_ready_o = !line_open_q || kill_open_pre_i || room_beat;
     end
   end
 
@@ -429,5 +426,12 @@ module inu_stg_wr
   `INU_ASSERT(pop_of_requested, !(wr_pop_i && (head_q == req_q) && (pop_word_q == '0)))
   `INU_ASSERT_HOLD(req_hold, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `INU_ASSERT_KNOWN(ready_known, lng_ready_o)
+  `INU_ASSERT(
+      event_only_on_sof,
+      lng_valid_i && !lng_i.sof |-> (drop_lines_i == drop_lines_pre_i) && (kill_open_i == kill_open_pre_i))
+  `INU_ASSERT(abort_only_on_sol, lng_valid_i && !is_sol |-> !lng_abort_i)
+  `INU_ASSERT(
+      ready_as_with_event,
+      lng_valid_i |-> (lng_ready_o == (discard || (is_sol ? (slot_avail_i && room_line) : room_beat))))
 
 endmodule

@@ -208,8 +208,11 @@ module inu_top
   ) u_stg (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .ctx_cfg_i     (ctx_cfg),
       .ring_base_i   (ring_base),
+      .rd_cfg_sel_o  (cfg_sel[CfgSelStgRd]),
+      .rd_cfg_i      (stg_rd_cfg),
+      .join_cfg_sel_o(cfg_sel[CfgSelStgJoin]),
+      .join_cfg_i    (stg_join_cfg),
       .lng_valid_i   (lng_valid),
       .lng_i         (lng_beat),
       .lng_ready_o   (lng_ready),
@@ -420,8 +423,6 @@ module inu_top
   );
 
   // Consumers not yet on their own settings ports select context 0
-  assign cfg_sel[CfgSelStgRd] = '0;
-  assign cfg_sel[CfgSelStgJoin] = '0;
   assign cfg_sel[CfgSelMrg] = '0;
   assign cfg_sel[CfgSelTnr] = '0;
   assign cfg_sel[CfgSelSnr] = '0;

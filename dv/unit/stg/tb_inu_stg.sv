@@ -46,6 +46,12 @@ module tb_inu_stg;
   logic pair_ready;
   inu_err_evt_t err_evt;
   logic [ColW-1:0] sfifo_level;
+  logic [CtxW-1:0] rd_sel;
+  logic [CtxW-1:0] rd_sel_q;
+  inu_geom_cfg_t rd_cfg;
+  logic [CtxW-1:0] join_sel;
+  logic [CtxW-1:0] join_sel_q;
+  inu_geom_cfg_t join_cfg;
 
   inu_stg #(
       .MAX_WIDTH  (MAX_WIDTH),
@@ -54,8 +60,11 @@ module tb_inu_stg;
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .ctx_cfg_i     (ctx_cfg),
       .ring_base_i   (BurstAddrW'(RingBase)),
+      .rd_cfg_sel_o  (rd_sel),
+      .rd_cfg_i      (rd_cfg),
+      .join_cfg_sel_o(join_sel),
+      .join_cfg_i    (join_cfg),
       .lng_valid_i   (lng_valid),
       .lng_i         (lng_beat),
       .lng_ready_o   (lng_ready),
@@ -82,6 +91,20 @@ module tb_inu_stg;
       .err_o         (err_evt),
       .sfifo_level_o (sfifo_level)
   );
+
+  // SETTINGS SELECTS, registered as inu_csr does
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_sel_q   <= '0;
+      join_sel_q <= '0;
+    end else begin
+      rd_sel_q   <= rd_sel;
+      join_sel_q <= join_sel;
+    end
+  end
+
+  assign rd_cfg   = geom_fields(ctx_cfg[rd_sel_q]);
+  assign join_cfg = geom_fields(ctx_cfg[join_sel_q]);
 
   // TEST KNOBS
   int p_idle;  // percent of idle input cycles
