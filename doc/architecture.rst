@@ -68,10 +68,10 @@ Every pixel link after the join is valid/ready, carries one beat, and has regist
      - Flow control
    * - ingress long and short beats to ``inu_stg``
      - ``inu_raw_beat_t``
-     - valid with a same-cycle ready. A beat that finds ready low is dropped by ``inu_rx`` and counts as overflow.
+     - valid with a same-cycle ready. A beat that finds ready low is dropped by ``inu_rx`` and counts as overflow. The ready depends on the beat only through its start-of-line and start-of-frame bits.
    * - ingress frame events to ``inu_stg``
      - ``inu_fev_t``
-     - one event a cycle, applied before a beat of the same cycle
+     - one event a cycle, applied before a beat of the same cycle. A long-frame event comes only with a long start of frame or with no long beat, and ``lng_abort`` only with a line's first beat, so ``inu_stg`` answers the long ready without them.
    * - join to conditioning
      - ``inu_pair_beat_t``
      - valid/ready
@@ -132,16 +132,19 @@ Every consumer of settings gets its own fields of one context through a packed s
      - ``inu_stat_cfg_t``
      - ``CfgSelStat``
 
-``inu_csr`` registers every select and drives each consumer's struct from a three-way select of the contexts by that register, so a struct shows the context that its select named in the cycle before. A consumer drives its select from a register of its own. No path therefore runs from a select through ``inu_csr`` back to a consumer, and the choice of a frame's context is made once per consumer. A context does not change while its frame holds it, and a frame holds its context until its end of frame has left the output and its reference writes are answered, so a consumer reads its struct straight from the port for as long as it works on the frame and keeps no copy. ``inu_rx`` ingress latches width, height and stagger at its grant, once for the long frame in progress and once for the short one, because its two exposures work on different frames and the grant is the only time it sees them.
+``inu_csr`` registers every select and drives each consumer's struct from a three-way select of the contexts by that register, so a struct shows the context that its select named in the cycle before. A consumer drives its select from a register of its own. No path therefore runs from a select through ``inu_csr`` back to a consumer, and the choice of a frame's context is made once per consumer. A context does not change while its frame holds it, and a frame holds its context until its end of frame has left the output and its reference writes are answered, so a consumer reads its struct straight from the port for as long as it works on the frame and keeps no copy. ``inu_rx`` ingress latches width, height and stagger at its grant, once for the long frame in progress and once for the short one, because its two exposures work on different frames and the grant is the only time it sees them. A paired short frame has no grant of its own and copies the geometry of its long partner.
 
 A consumer points its select at a frame's context when that frame's first beat reaches its input, and holds the beat until the struct shows the new context. Where the stages behind the input still work on the previous frame and read settings, the consumer either lets them drain before it switches, or keeps a copy of the few fields that those stages read, or takes a second select for them. Each unit's section of its RTL says which, and the stall that a frame start costs. Settings that a stage needs before the struct can show them (the ingress checks of the first line) come from the grant, as above.
+
+- ``inu_rx`` conditioning drains. Its input stage reads the black and clip levels and the next stage reads the knots, and a beat leaves either stage only when the struct shows its context. The select names the oldest beat that still reads settings, so a new frame's first beat waits in the input stage for two cycles while the last beat of the previous frame leaves the knot stage.
+- The ring reader and the join of ``inu_stg`` read the geometry once, at the frame's start, into registers. Their selects follow the head of the short-frame queue one cycle ahead, so a frame start waits at most one cycle for its struct.
 
 The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms the 64 products of the four classes and the 16 range entries once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table is built at the frame's start, before the frame's first window needs it, with the first beat held at the input while it is built.
 
 Ingress and pairing
 -------------------
 
-``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent.
+``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. The context request of a short start of frame does not wait for the ready of the long beat in the same cycle. When that beat is the refused first beat of the long frame that the short frame would pair with, the short frame goes out absent with that lost frame's context instead of a new one. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent.
 
 Stagger ring
 ------------
@@ -150,7 +153,7 @@ Long lines are packed at ``IN_BITS`` a pixel into bursts, each line from a burst
 
 The ring reader reads the lines of the paired frame at the head of the short-frame queue, in order, each line once, skipping bad lines. A read burst is requested only after the write response of that burst, and only when the read FIFO has room for it. A slot is freed when its last read burst has returned, or when it is skipped or released. Slots are freed in order, so a free pointer that only advances keeps the ring simple.
 
-The reader works on one line at a time. At the start of each frame it spends three cycles on the frame's geometry, then decides the lines in order:
+The reader works on one line at a time. At the start of each frame it waits until its struct shows the head frame's context, spends three cycles on the frame's geometry, then decides the lines in order:
 
 - A closed line with its bad bit set is skipped, and its slot is freed at once, even while some of its writes are still in flight.
 - A line beyond the lines written is absent once its long frame is closed, and the reader waits until then.

@@ -509,7 +509,7 @@ Each case below sets its error class on the frame named and counts that frame on
      - Discarded until the next start of frame of that exposure.
    * - Short FIFO full, ring write buffer full, or no free ring slot
      - ``OVERFLOW``
-     - The beat and the rest of its line are dropped. A short line that lost its tail is padded. A long line that lost its tail is absent. If the line's first beat was dropped, the rest of that exposure's frame is dropped, so a short frame ends early there and the remaining long lines are absent.
+     - The beat and the rest of its line are dropped. A short line that lost its tail is padded. A long line that lost its tail is absent. If the line's first beat was dropped, the rest of that exposure's frame is dropped, so a short frame ends early there and the remaining long lines are absent. A short start of frame in the cycle after a long start of frame whose beat was dropped, which would have paired with that long frame, is joined with the long exposure absent and takes the dropped frame's context. That frame then carries ``MISSING`` as well as ``OVERFLOW`` and needs no free context.
    * - Long frame that receives more than S + 2 lines without a short partner
      - ``MISSING`` on the long frame
      - The long frame is released with its ring slots and context, and its remaining lines are discarded.

@@ -14,9 +14,9 @@ Layout and gate-level check
 
 The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). Only ``inu_mem`` has a layout that meets every criterion, so release 1.0 is not declared. Every unit except ``inu_mrg`` and ``inu_csr`` has had at least two attempts, and the misses below are listed with their best figures. The runs are in the README.
 
-- ``inu_rx`` (attempt 2) and ``inu_stat`` (attempt 3) are routed with every net, meet setup and hold at both corners (worst +30.6 and +39.6 ps setup at WC, +6.0 and +5.2 ps hold at BC), and miss on two DRC violations each. Both pairs are M5 spacing between ``clk_i`` and the pins one track away on either side, because clock-tree synthesis routes the clock root with a double-spacing rule. ``syn/io_clock.tcl`` now places ``clk_i`` with no other pin within 1 µm, and ``inu_mem`` routed with it has no violation. The reruns of ``inu_rx`` and ``inu_stat`` with the rule met setup after global routing (+0.6 and +33.7 ps at WC) with hold clear and were stopped in detailed routing. The ``inu_rx`` margin is on a combinational path from the input ``lng_ready_i`` to the output ``ctx_alloc_o`` at the unit boundary, which routing can push below zero. The ``inu_rx`` run also predates the re-encoding of the frame-event kinds, which changes three constants in ``inu_rx``.
+- ``inu_rx`` (attempt 2) and ``inu_stat`` (attempt 3) are routed with every net, meet setup and hold at both corners (worst +30.6 and +39.6 ps setup at WC, +6.0 and +5.2 ps hold at BC), and miss on two DRC violations each. Both pairs are M5 spacing between ``clk_i`` and the pins one track away on either side, because clock-tree synthesis routes the clock root with a double-spacing rule. ``syn/io_clock.tcl`` now places ``clk_i`` with no other pin within 1 µm, and ``inu_mem`` routed with it has no violation. The reruns of ``inu_rx`` and ``inu_stat`` with the rule met setup after global routing (+0.6 and +33.7 ps at WC) with hold clear and were stopped in detailed routing. The ``inu_rx`` margin was on a combinational path from the input ``lng_ready_i`` to the output ``ctx_alloc_o`` at the unit boundary. That path and every other path from an input port of ``inu_rx`` to an output port have since been removed from the RTL, and the unit has not been laid out again.
 - ``inu_mrg`` (+315.9 ps) and ``inu_csr`` (+1.2 ps) met setup at WC after global routing with hold clear in their first attempt, and were not routed. Detailed routing takes 5 to 9 GB and one to two hours per unit on a shared machine of 24 GB, so only two units were routed at a time, and their pins predate the ``clk_i`` rule, so they would have ended with the same two violations.
-- ``inu_stg`` has a combinational path from the frame-event input ``fev_i`` to the ready output ``lng_ready_o``, which must answer a long beat in its own cycle. The port budgets leave 412 ps inside the unit, and the path missed by 9.0 ps at WC after global routing in attempt 2. The two long-frame event kinds now share one bit of the kind, so the path no longer decodes it (120.9 to 197.6 ps on that path after synthesis of the unit alone, OpenSTA outside any make target). Attempt 3 met setup after global routing by +11.7 ps on the same path with hold clear, and was not routed.
+- ``inu_stg`` had a combinational path from the frame-event input ``fev_i`` to the ready output ``lng_ready_o``. The port budgets leave 412 ps inside the unit, and the path missed by 9.0 ps at WC after global routing in attempt 2 and met by +11.7 ps in attempt 3, which was not routed. The RTL no longer reads ``fev_i`` or ``lng_abort_i`` for the ready, so the only input-to-output paths left in ``inu_stg`` run from the start-of-line and start-of-frame bits of the ingress beats to their readies, a few gates deep. The unit has not been laid out again.
 - ``inu_tnr`` missed hold in attempts 1 and 2 at the write-data pins of a register-file macro, which its write registers drive through short wires: -35.1 ps against the 10 ps margin at BC after clock-tree synthesis, where hold repair stopped after the flow's 10,000 passes with 12,957 buffers and 9,627 endpoints to repair. ``syn/platform.tcl`` now allows 40,000 passes, and in attempt 3, on the RTL with the row clamp fixed, hold repair finished after about 10,360 passes with every endpoint at the margin. That run was stopped before the end of clock-tree synthesis and was not routed.
 - ``inu_snr`` (attempt 2) met setup after global routing by +324.7 ps at WC with hold clear, and was not routed.
 - Every unit as its own top carries the three frame contexts on its ports (about 6,000 pins), and most inputs go straight into a register at the 20 ps minimum port delay. Hold repair therefore inserts thousands of buffers (13,244 in ``inu_csr``, 12,957 in ``inu_tnr``), which is why ``syn/platform.tcl`` raises the flow's limits to 60% of the cells and 40,000 passes.
