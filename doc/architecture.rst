@@ -68,10 +68,10 @@ Every pixel link after the join is valid/ready, carries one beat, and has regist
      - Flow control
    * - ingress long and short beats to ``inu_stg``
      - ``inu_raw_beat_t``
-     - valid with a same-cycle ready. A beat that finds ready low is dropped by ``inu_rx`` and counts as overflow.
+     - valid with a same-cycle ready. A beat that finds ready low is dropped by ``inu_rx`` and counts as overflow. The ready depends on the beat only through its start-of-line and start-of-frame bits.
    * - ingress frame events to ``inu_stg``
      - ``inu_fev_t``
-     - one event a cycle, applied before a beat of the same cycle
+     - one event a cycle, applied before a beat of the same cycle. A long-frame event comes only with a long start of frame or with no long beat, and ``lng_abort`` only with a line's first beat, so ``inu_stg`` answers the long ready without them.
    * - join to conditioning
      - ``inu_pair_beat_t``
      - valid/ready
@@ -141,6 +141,10 @@ Every consumer of settings gets its own fields of one context through a packed s
 
 A consumer points its select at a frame's context when that frame's first beat is at its input and it owes the previous frame nothing more that reads settings (a cut line padded, a held last beat released), and it holds the beat until its struct shows the new context. Where the index does not change it need not wait. Work on the previous frame that lags the switch by a memory round trip cannot drain, so what it reads travels with it: the ring reader's descriptors carry the bursts of their line, and the temporal filter's reference write tags carry base, pitch and buffer. A stage that keeps something built from settings (the spatial filter's weight table) rebuilds it at every start of frame, even when the index is unchanged, because a context can be granted again with new contents. Each unit's RTL says which of its stages read settings behind the switch and how each gets them, and the stall that a frame start costs.
 
+``inu_rx`` conditioning drains. Its input stage reads the black and clip levels and the next stage reads the knots, and a beat leaves either stage only when the struct shows its context. The select names the oldest beat that still reads settings, so a new frame's first beat waits in the input stage for two cycles while the last beat of the previous frame leaves the knot stage.
+
+The ring reader and the join of ``inu_stg`` read the geometry once, at the frame's start, into registers. Their selects follow the head of the short-frame queue one cycle ahead, so a frame start waits at most one cycle for its struct.
+
 ``inu_mrg`` takes a second select for the ghost table, which its blend reads 17 registers behind the input, because the select costs four flip-flops where a copy would cost 144 and a drain about 17 cycles at every frame start. Its early fields are kept once, for stages 1 to 3, and a frame's first beat passes two front registers while they arrive, so it waits only behind a previous frame still in those stages, for at most two cycles. ``inu_stat`` never holds a beat, because it points its select at a start of frame as that beat passes the tap and reads settings in its second register, or already in its first for the later beats of the frame.
 
 ``inu_snr`` drains. A filtered frame ends with its two-row flush, and the unit takes the next frame's first beat only after the frame's last filtered beat has left its pipeline, so no frame boundary is ever inside it. A bypassed frame has no flush and no stage behind the input that reads settings. The unit then points its select at the new context and holds the first beat for two cycles until the struct shows it, which is all that the settings add to a frame start. The settings that feed multipliers and wide adds (knee, slope, scales, compander) are registered once behind the port for timing. The first step of a frame needs them three cycles after its beat is taken, so the register adds no stall.
@@ -152,7 +156,7 @@ The spatial filter's tap weight is the product of a spatial weight per tap class
 Ingress and pairing
 -------------------
 
-``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent.
+``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. The context request of a short start of frame does not wait for the ready of the long beat in the same cycle. When that beat is the refused first beat of the long frame that the short frame would pair with, the short frame goes out absent with that lost frame's context instead of a new one. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent.
 
 Stagger ring
 ------------
@@ -161,7 +165,7 @@ Long lines are packed at ``IN_BITS`` a pixel into bursts, each line from a burst
 
 The ring reader reads the lines of the paired frame at the head of the short-frame queue, in order, each line once, skipping bad lines. A read burst is requested only after the write response of that burst, and only when the read FIFO has room for it. A slot is freed when its last read burst has returned, or when it is skipped or released. Slots are freed in order, so a free pointer that only advances keeps the ring simple.
 
-The reader works on one line at a time. At the start of each frame it spends three cycles on the frame's geometry, then decides the lines in order:
+The reader works on one line at a time. At the start of each frame it waits until its struct shows the head frame's context, spends three cycles on the frame's geometry, then decides the lines in order:
 
 - A closed line with its bad bit set is skipped, and its slot is freed at once, even while some of its writes are still in flight.
 - A line beyond the lines written is absent once its long frame is closed, and the reader waits until then.

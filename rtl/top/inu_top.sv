@@ -176,13 +176,14 @@ module inu_top
       .s_tuser_i      (s_axis_tuser_i),
       .s_tlast_i      (s_axis_tlast_i),
       .enable_i       (enable),
-      .ctx_cfg_i      (ctx_cfg),
       .ctx_alloc_o    (ctx_alloc),
       .ctx_alloc_ok_i (ctx_alloc_ok),
       .ctx_alloc_idx_i(ctx_alloc_idx),
-      .ctx_stagger_i  (ctx_stagger),
+      .alloc_cfg_i    (alloc_cfg),
       .ctx_drop_o     (ctx_drop),
       .ctx_drop_idx_o (ctx_drop_idx),
+      .cond_cfg_sel_o (cfg_sel[CfgSelCond]),
+      .cond_cfg_i     (cond_cfg),
       .lng_valid_o    (lng_valid),
       .lng_o          (lng_beat),
       .lng_ready_i    (lng_ready),
@@ -208,8 +209,11 @@ module inu_top
   ) u_stg (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .ctx_cfg_i     (ctx_cfg),
       .ring_base_i   (ring_base),
+      .rd_cfg_sel_o  (cfg_sel[CfgSelStgRd]),
+      .rd_cfg_i      (stg_rd_cfg),
+      .join_cfg_sel_o(cfg_sel[CfgSelStgJoin]),
+      .join_cfg_i    (stg_join_cfg),
       .lng_valid_i   (lng_valid),
       .lng_i         (lng_beat),
       .lng_ready_o   (lng_ready),
@@ -427,9 +431,6 @@ module inu_top
   );
 
   // Consumers not yet on their own settings ports select context 0
-  assign cfg_sel[CfgSelCond] = '0;
-  assign cfg_sel[CfgSelStgRd] = '0;
-  assign cfg_sel[CfgSelStgJoin] = '0;
 
   // OUTPUT STREAM
   assign m_axis_tvalid_o = out_valid;
