@@ -153,6 +153,87 @@ The ring reader and the join of ``inu_stg`` read the geometry once, at the frame
 
 The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms these products once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table holds 49 entries of 8 bits: the axial, diagonal and green-diagonal classes by the 16 range entries, and one entry for the centre tap, whose difference is always zero. One multiplier writes an entry a cycle from the cycle the first beat is taken, so the table is ready 51 cycles later. The frame's first window reaches the table no earlier than 74 cycles after that beat, because it needs two lines of at least 32 beats and the pipeline in front of the table, so the table costs no stall. The previous frame has drained before the build starts, so one table serves, and a second one for its flush would only add 392 flip-flops.
 
+Paths through a unit
+--------------------
+
+Every unit is laid out as its own top, with 880 ps of each cycle given to the logic outside each port. A combinational path from an input port to an output port of a unit therefore gets what the two port budgets leave: 2,222 ps less 50 ps of setup uncertainty and twice 880 ps, which is 412 ps, and it fails as soon as the units that drive and take it sit apart. The units have no such path except those below, which their links need, each a few gates deep. ``make synth`` counts the paths on the RTL of every unit (``syn/port_paths.tcl``, memories mapped to flip-flops so that only asynchronous reads count) and fails when they differ from this table. The chain from the merge's output register through ``inu_stat`` and ``inu_csr`` back into the statistics read of ``inu_stat`` crosses three units in one cycle, and only the timing of the whole top in ``make synth`` checks it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - From
+     - To
+     - Why
+   * - ``inu_stg``
+     - ``sht_i``
+     - ``sht_ready_o``
+     - The ingress link answers in the cycle of the beat. A short start of frame may take the FIFO entry kept for it, so the ready depends on the beat's start-of-frame bit.
+   * - ``inu_stg``
+     - ``lng_i``
+     - ``lng_ready_o``
+     - A long line start needs a free slot and room for a whole line, so the ready depends on the beat's start-of-line and start-of-frame bits.
+   * - ``inu_mem``
+     - ``m_axi_awready_i``
+     - ``wr_req_ready_o``
+     - A write request is granted in the cycle its address is taken on the AW channel.
+   * - ``inu_mem``
+     - ``m_axi_arready_i``
+     - ``rd_req_ready_o``
+     - A read request is granted in the cycle its address is taken on the AR channel.
+   * - ``inu_mem``
+     - ``m_axi_wready_i``
+     - ``wr_pop_o``
+     - The client's write buffer pops the beat that the W channel takes in that cycle.
+   * - ``inu_stat``
+     - ``tap_valid_i``
+     - ``publish_o``
+     - A bank is published in the cycle its frame's end of frame leaves the merge.
+   * - ``inu_stat``
+     - ``tap_i``
+     - ``publish_o``
+     - As above, from the end-of-frame bit of the beat.
+   * - ``inu_stat``
+     - ``lock_i``
+     - ``publish_o``
+     - The lock is checked at publish time.
+   * - ``inu_stat``
+     - ``tap_valid_i``
+     - ``overrun_o``
+     - A frame that ends under the lock overruns in that cycle.
+   * - ``inu_stat``
+     - ``tap_i``
+     - ``overrun_o``
+     - As above, from the end-of-frame bit of the beat.
+   * - ``inu_stat``
+     - ``lock_i``
+     - ``overrun_o``
+     - As above.
+   * - ``inu_csr``
+     - ``psel_i``
+     - ``stat_rd_req_o``
+     - The statistics window is requested in the APB setup phase, which gives the unit the cycle it needs to return a bin.
+   * - ``inu_csr``
+     - ``paddr_i``
+     - ``stat_rd_req_o``
+     - As above, decoded from the address.
+   * - ``inu_csr``
+     - ``pwrite_i``
+     - ``stat_rd_req_o``
+     - As above, for reads only.
+   * - ``inu_csr``
+     - ``stat_publish_i``
+     - ``stat_rd_req_o``
+     - A window read in the cycle of the first publication already finds the bank.
+   * - ``inu_csr``
+     - ``stat_bank_valid_i``
+     - ``stat_rd_req_o``
+     - A window read before any publication is answered without a request.
+   * - ``inu_csr``
+     - ``paddr_i``
+     - ``stat_rd_idx_o``
+     - The bin or zone index is the word address of the setup phase.
+
 Ingress and pairing
 -------------------
 

@@ -177,7 +177,7 @@ def parse_paths(text):
 
 def listed_paths(text):
     """The paths that the architecture note lists under Paths through a unit."""
-    section = re.search(r"^Paths through a unit\n-+\n(.*?)(?=^\S.*\n[-=]{3,}\n|\Z)", text,
+    section = re.search(r"^Paths through a unit\n-+\n(.*?)(?=^\S[^\n]*\n[-=]{3,}\n|\Z)", text,
                         re.M | re.S)
     if not section:
         fail("no section Paths through a unit in the architecture note")
