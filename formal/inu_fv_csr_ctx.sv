@@ -21,12 +21,10 @@ module inu_fv_csr_ctx
   inu_err_t [CtxN-1:0]     ctx_err;
   logic [        CtxN-1:0] busy;
   logic [ErrN-1:0][1:0]    err_rise;
-  inu_ctx_arr_t            ctx_cfg_unused;
 
   inu_csr_ctx u_ctx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .fresh_i        ('0),
       .apply_i        (apply_i),
       .commit_o       (commit),
       .ctx_alloc_i    (ctx_alloc_i),
@@ -37,7 +35,6 @@ module inu_fv_csr_ctx
       .hold_rel_i     (hold_rel_i),
       .hold_rel_ctx_i (hold_rel_ctx_i),
       .err_evt_i      (err_evt_i),
-      .ctx_cfg_o      (ctx_cfg_unused),
       .ctx_err_o      (ctx_err),
       .busy_o         (busy),
       .err_rise_o     (err_rise)

@@ -21,20 +21,20 @@ module inu_csr
     output logic        pslverr_o,
 
     // settings
-    output logic                          enable_o,
-    output logic         [BurstAddrW-1:0] ring_base_o,
-    output inu_ctx_arr_t                  ctx_cfg_o,
-    output inu_alloc_cfg_t                alloc_cfg_o,  // fields that a grant commits now
+    output logic                            enable_o,
+    output logic           [BurstAddrW-1:0] ring_base_o,
+    output inu_ctx_arr_t                    ctx_cfg_o,
+    output inu_alloc_cfg_t                  alloc_cfg_o,  // fields that a grant commits now
 
     // settings of each consumer, from the context its select named in the cycle before
-    input  logic           [CfgSelN-1:0][CtxW-1:0] cfg_sel_i,
-    output inu_cond_cfg_t                       cond_cfg_o,
-    output inu_geom_cfg_t                       stg_rd_cfg_o,
-    output inu_geom_cfg_t                       stg_join_cfg_o,
-    output inu_mrg_cfg_t                        mrg_cfg_o,
-    output inu_tnr_cfg_t                        tnr_cfg_o,
-    output inu_snr_cfg_t                        snr_cfg_o,
-    output inu_stat_cfg_t                       stat_cfg_o,
+    input  logic          [CfgSelN-1:0][CtxW-1:0] cfg_sel_i,
+    output inu_cond_cfg_t                         cond_cfg_o,
+    output inu_geom_cfg_t                         stg_rd_cfg_o,
+    output inu_geom_cfg_t                         stg_join_cfg_o,
+    output inu_mrg_cfg_t                          mrg_cfg_o,
+    output inu_tnr_cfg_t                          tnr_cfg_o,
+    output inu_snr_cfg_t                          snr_cfg_o,
+    output inu_stat_cfg_t                         stat_cfg_o,
 
     // contexts
     input  logic                               ctx_alloc_i,
@@ -214,34 +214,36 @@ module inu_csr
   logic write_en;
   logic apply;
   logic commit;
-  inu_cfg_t fresh_cfg;
+  logic grant;
+  inu_ctx_arr_t ctx_cfg;
   logic [CtxN-1:0] ctx_busy;
   logic [ErrN-1:0][1:0] err_rise;
 
   assign write_en = access && pwrite_i && pready_q;
-  assign ctx_stagger_o = fresh_cfg.stagger;
+  assign grant = ctx_alloc_i && ctx_alloc_ok_o;
 
   inu_csr_cfg #(
       .MAX_WIDTH(MAX_WIDTH),
       .IN_BITS  (IN_BITS)
   ) u_cfg (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .word_i  (word),
-      .we_i    (write_en && cfg_hit),
-      .wdata_i (pwdata_i),
-      .wstrb_i (pstrb_i),
-      .hit_o   (cfg_hit),
-      .rdata_o (cfg_rdata),
-      .apply_i (apply),
-      .commit_i(commit),
-      .fresh_o (fresh_cfg)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .word_i     (word),
+      .we_i       (write_en && cfg_hit),
+      .wdata_i    (pwdata_i),
+      .wstrb_i    (pstrb_i),
+      .hit_o      (cfg_hit),
+      .rdata_o    (cfg_rdata),
+      .apply_i    (apply),
+      .grant_i    (grant),
+      .grant_idx_i(ctx_alloc_idx_o),
+      .ctx_o      (ctx_cfg),
+      .alloc_o    (alloc_cfg_o)
   );
 
   inu_csr_ctx u_ctx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .fresh_i        (fresh_cfg),
       .apply_i        (apply),
       .commit_o       (commit),
       .ctx_alloc_i    (ctx_alloc_i),
@@ -252,7 +254,6 @@ module inu_csr
       .hold_rel_i     (hold_rel_i),
       .hold_rel_ctx_i (hold_rel_ctx_i),
       .err_evt_i      (err_evt_i),
-      .ctx_cfg_o      (ctx_cfg_o),
       .ctx_err_o      (ctx_err_o),
       .busy_o         (ctx_busy),
       .err_rise_o     (err_rise)
@@ -298,14 +299,17 @@ module inu_csr
     end
   end
 
-  assign alloc_cfg_o = alloc_fields(fresh_cfg);
-  assign cond_cfg_o = cond_fields(ctx_cfg_o[sel_q[CfgSelCond]]);
-  assign stg_rd_cfg_o = geom_fields(ctx_cfg_o[sel_q[CfgSelStgRd]]);
-  assign stg_join_cfg_o = geom_fields(ctx_cfg_o[sel_q[CfgSelStgJoin]]);
-  assign mrg_cfg_o = mrg_fields(ctx_cfg_o[sel_q[CfgSelMrg]]);
-  assign tnr_cfg_o = tnr_fields(ctx_cfg_o[sel_q[CfgSelTnr]]);
-  assign snr_cfg_o = snr_fields(ctx_cfg_o[sel_q[CfgSelSnr]]);
-  assign stat_cfg_o = stat_fields(ctx_cfg_o[sel_q[CfgSelStat]]);
+  assign cond_cfg_o = cond_fields(ctx_cfg[sel_q[CfgSelCond]]);
+  assign stg_rd_cfg_o = geom_fields(ctx_cfg[sel_q[CfgSelStgRd]]);
+  assign stg_join_cfg_o = geom_fields(ctx_cfg[sel_q[CfgSelStgJoin]]);
+  assign mrg_cfg_o = mrg_fields(ctx_cfg[sel_q[CfgSelMrg]]);
+  assign tnr_cfg_o = tnr_fields(ctx_cfg[sel_q[CfgSelTnr]]);
+  assign snr_cfg_o = snr_fields(ctx_cfg[sel_q[CfgSelSnr]]);
+  assign stat_cfg_o = stat_fields(ctx_cfg[sel_q[CfgSelStat]]);
+
+  // Views for the units that still take the whole context array
+  assign ctx_cfg_o = ctx_cfg;
+  assign ctx_stagger_o = alloc_cfg_o.stagger;
 
   for (genvar k = 0; k < CfgSelN; k++) begin : g_sel_check
     `INU_ASSERT(sel_range, cfg_sel_i[k] < CtxW'(CtxN))
@@ -342,10 +346,7 @@ module inu_csr
   // Holds are tracked here from the ports alone, so a context that the allocator frees too
   // early is still seen as held by its frame.
 `ifndef SYNTHESIS
-  logic sof_grant;
   logic [CtxN-1:0][HoldN-1:0] frame_hold_q;
-
-  assign sof_grant = ctx_alloc_i && ctx_alloc_ok_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,20 +361,20 @@ module inu_csr
         if (ctx_drop_i && (ctx_drop_idx_i == CtxW'(c))) begin
           frame_hold_q[c] <= '0;
         end
-        if (sof_grant && (ctx_alloc_idx_o == CtxW'(c))) begin
+        if (grant && (ctx_alloc_idx_o == CtxW'(c))) begin
           frame_hold_q[c] <= '1;
         end
       end
     end
   end
 
-  `INU_ASSERT(commit_at_start_of_frame, commit |-> sof_grant)
-  `INU_ASSERT(apply_taken_at_start_of_frame, (sof_grant && apply) |-> commit)
+  `INU_ASSERT(commit_at_start_of_frame, commit |-> grant)
+  `INU_ASSERT(apply_taken_at_start_of_frame, (grant && apply) |-> commit)
 
   for (genvar c = 0; c < CtxN; c++) begin : g_shadow
     `INU_ASSERT(ctx_only_at_grant,
-                !(sof_grant && (ctx_alloc_idx_o == CtxW'(c))) |=> $stable(ctx_cfg_o[c]))
-    `INU_ASSERT(ctx_stable_while_held, (frame_hold_q[c] != '0) |=> $stable(ctx_cfg_o[c]))
+                !(grant && (ctx_alloc_idx_o == CtxW'(c))) |=> $stable(ctx_cfg[c]))
+    `INU_ASSERT(ctx_stable_while_held, (frame_hold_q[c] != '0) |=> $stable(ctx_cfg[c]))
   end
 `endif
 

@@ -1,21 +1,23 @@
-// Pending and committed register sets with the APB view of the pending set.
+// Pending set and frame contexts with the APB view of the pending set.
 module inu_csr_cfg
   import inu_pkg::*;
 #(
     parameter int unsigned MAX_WIDTH = 3840,
     parameter int unsigned IN_BITS   = 12
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  logic     [ 9:0] word_i,    // word address, paddr[11:2]
-    input  logic            we_i,
-    input  logic     [31:0] wdata_i,
-    input  logic     [ 3:0] wstrb_i,
-    output logic            hit_o,
-    output logic     [31:0] rdata_o,
-    input  logic            apply_i,   // APPLY pending
-    input  logic            commit_i,  // pending set copied at this edge
-    output inu_cfg_t        fresh_o    // committed set after a commit of this cycle
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic           [     9:0] word_i,       // word address, paddr[11:2]
+    input  logic                      we_i,
+    input  logic           [    31:0] wdata_i,
+    input  logic           [     3:0] wstrb_i,
+    output logic                      hit_o,
+    output logic           [    31:0] rdata_o,
+    input  logic                      apply_i,      // APPLY pending
+    input  logic                      grant_i,      // context granted at this edge
+    input  logic           [CtxW-1:0] grant_idx_i,
+    output inu_ctx_arr_t              ctx_o,
+    output inu_alloc_cfg_t            alloc_o       // fields that a grant in this cycle copies
 );
 
   `include "inu_assert.svh"
@@ -113,7 +115,6 @@ module inu_csr_cfg
   // READ VIEW
   inu_cfg_t pending_q;
   inu_cfg_t pending_d;
-  inu_cfg_t committed_q;
 
   always_comb begin
     rdata_o = '0;
@@ -273,24 +274,40 @@ module inu_csr_cfg
   end
 
   // REGISTER SETS
-  // The commit copies the pending set as it was before this cycle's write.
+  // A grant copies the pending set with APPLY and the newest context without it, so the newest
+  // context always holds the last committed settings. The pending set is copied as it was
+  // before a write of the same cycle.
+  inu_ctx_arr_t ctx_q;
+  logic [CtxW-1:0] newest_q;
+  inu_cfg_t newest;
+  inu_cfg_t fresh;
+
+  assign newest = ctx_q[newest_q];
+  assign fresh  = apply_i ? pending_q : newest;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q   <= reset_cfg();
-      committed_q <= reset_cfg();
+      pending_q <= reset_cfg();
+      for (int c = 0; c < CtxN; c++) begin
+        ctx_q[c] <= reset_cfg();
+      end
+      newest_q <= '0;
     end else begin
       pending_q <= pending_d;
-      if (commit_i) begin
-        committed_q <= pending_q;
+      if (grant_i) begin
+        ctx_q[grant_idx_i] <= fresh;
+        newest_q <= grant_idx_i;
       end
     end
   end
 
-  assign fresh_o = apply_i ? pending_q : committed_q;
+  assign ctx_o   = ctx_q;
+  assign alloc_o = alloc_fields(fresh);
 
-  `INU_ASSERT(commit_needs_apply, commit_i |-> apply_i)
   `INU_ASSERT(write_only_mapped, we_i |-> hit_o)
-  `INU_ASSERT(committed_only_at_commit, !commit_i |=> $stable(committed_q))
-  `INU_ASSERT(commit_takes_pending, commit_i |=> (committed_q == $past(pending_q)))
+  `INU_ASSERT(newest_range, newest_q < CtxW'(CtxN))
+  `INU_ASSERT(grant_range, grant_i |-> (grant_idx_i < CtxW'(CtxN)))
+  `INU_ASSERT(committed_only_at_commit, !(grant_i && apply_i) |=> $stable(newest))
+  `INU_ASSERT(commit_takes_pending, (grant_i && apply_i) |=> (newest == $past(pending_q)))
 
 endmodule

@@ -1,10 +1,9 @@
-// Frame contexts: allocation, holds, settings copy and per-frame error bits.
+// Frame contexts: allocation, holds and per-frame error bits.
 module inu_csr_ctx
   import inu_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
-    input inu_cfg_t fresh_i,  // committed set after this cycle's commit
     input logic apply_i,
     output logic commit_o,
     input logic ctx_alloc_i,
@@ -15,7 +14,6 @@ module inu_csr_ctx
     input logic [HoldN-1:0] hold_rel_i,
     input logic [HoldN-1:0][CtxW-1:0] hold_rel_ctx_i,
     input inu_err_evt_t [2:0] err_evt_i,
-    output inu_ctx_arr_t ctx_cfg_o,
     output inu_err_t [CtxN-1:0] ctx_err_o,
     output logic [CtxN-1:0] busy_o,
     output logic [ErrN-1:0][1:0] err_rise_o  // contexts recording each class first
@@ -31,7 +29,6 @@ module inu_csr_ctx
   inu_err_t [CtxN-1:0] err_d;
   inu_err_t [CtxN-1:0] evt_bits;
   inu_err_t [CtxN-1:0] rise;
-  inu_ctx_arr_t cfg_q;
   logic [CtxN-1:0] free;
   logic grant;
 
@@ -104,16 +101,6 @@ module inu_csr_ctx
     end
   end
 
-  // SETTINGS COPY
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q <= '0;
-    end else if (grant) begin
-      cfg_q[ctx_alloc_idx_o] <= fresh_i;
-    end
-  end
-
-  assign ctx_cfg_o = cfg_q;
   assign ctx_err_o = err_q;
   assign busy_o = ~free;
 
