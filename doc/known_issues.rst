@@ -29,7 +29,7 @@ Area
 
 The block goes into a SoC where SRAM is the largest cost, so these units are listed because their logic area is out of proportion to their job (figures from ``make synth``, standard cells only).
 
-- ``inu_csr`` keeps its 1,956-bit register set five times in flip-flops (pending, committed and three frame contexts, 9,780 of its 10,119 flip-flops), which is 7,053 µm² or 17% of the standard-cell area. A register-file macro, or contexts that hold only the per-frame fields, would do.
+- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts, 7,824 of its 8,177 flip-flops as counted by Yosys before mapping). The last ``make synth`` ran with a fifth copy, the committed set, and gave 10,119 flip-flops and 7,053 µm² or 17% of the standard-cell area. It has not been run since the committed set was removed. A register-file macro, or contexts that hold only the per-frame fields, would do.
 - ``inu_tnr`` takes 11,417 µm² (27%) with 11,900 flip-flops. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
 - ``inu_snr`` takes 11,803 µm² and 94,819 cells for 78 multipliers (13 taps, three products each, two lanes). The product of spatial and range weight could come from a per-frame table of 4 tap classes by 16 entries instead of 26 multipliers.
 

@@ -118,7 +118,7 @@ Code coverage
 Assertions
 ----------
 
-The testbenches of ``make test`` are built with the concurrent assertions of the RTL on. The invariant that shadowed registers change only at start of frame is stated in ``inu_csr`` on the sets that the units see. A start of frame is a granted context allocation (``ctx_alloc_i`` and ``ctx_alloc_ok_o``), and a frame holds its context from the grant until both holds are released or the context is dropped. The holds are tracked from the ports by a register of their own, so an allocator that frees a context too early still fails the check.
+The testbenches of ``make test`` are built with the concurrent assertions of the RTL on. The invariant that shadowed registers change only at start of frame is stated on the three context registers, which hold every committed setting that the units see. A start of frame is a granted context allocation (``ctx_alloc_i`` and ``ctx_alloc_ok_o``), and a frame holds its context from the grant until both holds are released or the context is dropped. The holds are tracked from the ports by a register of their own, so an allocator that frees a context too early still fails the check.
 
 .. list-table::
    :header-rows: 1
@@ -128,10 +128,10 @@ The testbenches of ``make test`` are built with the concurrent assertions of the
      - States
    * - ``committed_only_at_commit``
      - ``inu_csr_cfg``
-     - The committed set holds in every cycle without a commit.
+     - The newest context holds its settings in every cycle without a commit, also when a grant without ``APPLY`` makes another context the newest. The newest context stands for the committed set.
    * - ``commit_takes_pending``
      - ``inu_csr_cfg``
-     - A commit copies the pending set as it was before a write of the same cycle.
+     - A commit copies the pending set as it was before a write of the same cycle into the granted context, which becomes the newest.
    * - ``commit_at_start_of_frame``
      - ``inu_csr``
      - A commit happens only at a start of frame.

@@ -228,7 +228,7 @@ Verification
      - met. Read once is checked by assertions, the memory model and ``make model``, not by the queue proof, whose harness assumes it
    * - Shadowed registers change only at start of frame.
      - Interface: Configuration and shadowing
-     - ``unit/csr`` (the committed set and the contexts change only at an allocation), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact). Assertions ``committed_only_at_commit`` and ``commit_takes_pending`` of ``inu_csr_cfg``, ``commit_at_start_of_frame``, ``apply_taken_at_start_of_frame``, ``ctx_only_at_grant`` and ``ctx_stable_while_held`` of ``inu_csr``, on in every case.
+     - ``unit/csr`` (a context takes the last committed settings and changes only at an allocation), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact). Assertions ``committed_only_at_commit`` and ``commit_takes_pending`` of ``inu_csr_cfg``, ``commit_at_start_of_frame``, ``apply_taken_at_start_of_frame``, ``ctx_only_at_grant`` and ``ctx_stable_while_held`` of ``inu_csr``, on in every case.
      -
      - met
    * - Corner cases: stagger 0 and 64.
