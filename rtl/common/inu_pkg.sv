@@ -158,6 +158,7 @@ package inu_pkg;
     logic [ColW-1:0] width;
     logic [RowW-1:0] height;
     logic tnr_en;
+    logic after_enable;  // first frame to take a context after ENABLE was set
     logic [15:0] comp_g;
     logic [23:0] comp_o;
     logic [14:0] comp_c0;
@@ -216,12 +217,14 @@ package inu_pkg;
   endfunction
 
   function automatic inu_cond_cfg_t cond_fields(input inu_cfg_t c);
-    return '{black_l: c.black_l, black_s: c.black_s, clip_l: c.clip_l, pwl_l: c.pwl_l,
-             pwl_s: c.pwl_s};
+    return
+    '{black_l: c.black_l, black_s: c.black_s, clip_l: c.clip_l, pwl_l: c.pwl_l, pwl_s: c.pwl_s}
+    ;
   endfunction
 
   function automatic inu_mrg_cfg_t mrg_fields(input inu_cfg_t c);
-    return '{
+    return
+    '{
         width: c.width,
         ratio: c.ratio,
         ratio_sq: c.ratio_sq,
@@ -231,7 +234,8 @@ package inu_pkg;
         noise_a_s: c.noise_a_s,
         noise_b_l: c.noise_b_l,
         noise_b_s: c.noise_b_s
-    };
+    }
+    ;
   endfunction
 
   function automatic inu_ghost_cfg_t ghost_fields(input inu_cfg_t c);
@@ -239,10 +243,12 @@ package inu_pkg;
   endfunction
 
   function automatic inu_tnr_cfg_t tnr_fields(input inu_cfg_t c);
-    return '{
+    return
+    '{
         width: c.width,
         height: c.height,
         tnr_en: c.tnr_en,
+        after_enable: 1'b0,
         comp_g: c.comp_g,
         comp_o: c.comp_o,
         comp_c0: c.comp_c0,
@@ -256,11 +262,13 @@ package inu_pkg;
         blend_lut: c.blend_lut,
         ref_base_a: c.ref_base_a,
         ref_base_b: c.ref_base_b
-    };
+    }
+    ;
   endfunction
 
   function automatic inu_snr_cfg_t snr_fields(input inu_cfg_t c);
-    return '{
+    return
+    '{
         snr_en: c.snr_en,
         green_odd: c.green_odd,
         comp_o: c.comp_o,
@@ -272,16 +280,14 @@ package inu_pkg;
         snr_scale_hi: c.snr_scale_hi,
         snr_sw: c.snr_sw,
         snr_rw: c.snr_rw
-    };
+    }
+    ;
   endfunction
 
   function automatic inu_stat_cfg_t stat_fields(input inu_cfg_t c);
-    return '{
-        green_odd: c.green_odd,
-        hist_offset: c.hist_offset,
-        zone_w: c.zone_w,
-        zone_h: c.zone_h
-    };
+    return
+    '{green_odd: c.green_odd, hist_offset: c.hist_offset, zone_w: c.zone_w, zone_h: c.zone_h}
+    ;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -162,10 +162,10 @@ module inu_tnr
   assign frame_end = take && beat.eof;
   assign rd_stop = frame_end && reading_q;
 
-  // Bypass: unwritten read buffer, bad previous frame, other geometry or base,
-  // or a write failure of the read buffer that is already known
+  // Bypass: unwritten read buffer, first frame after ENABLE, bad previous frame, other
+  // geometry or base, or a write failure of the read buffer that is already known
   always_comb begin
-    bypass = !rb_q[rbuf].written || prev_bad_q ||
+    bypass = !rb_q[rbuf].written || cfg_i.after_enable || prev_bad_q ||
         (rb_q[rbuf].width != cfg_i.width) || (rb_q[rbuf].height != cfg_i.height) ||
         (rb_q[rbuf].base != (rbuf ? cfg_i.ref_base_b : cfg_i.ref_base_a)) ||
         (rb_q[rbuf].fail_cnt != '0) || rb_q[rbuf].fail_ovf;

@@ -84,14 +84,12 @@ module inu_top
   );
 
   // CONFIGURATION AND CONTEXTS
-  inu_ctx_arr_t ctx_cfg;
   inu_err_t [CtxN-1:0] ctx_err;
   logic enable;
   logic [BurstAddrW-1:0] ring_base;
   logic ctx_alloc;
   logic ctx_alloc_ok;
   logic [CtxW-1:0] ctx_alloc_idx;
-  logic [6:0] ctx_stagger;
   logic ctx_drop;
   logic [CtxW-1:0] ctx_drop_idx;
   logic [HoldN-1:0] hold_rel;
@@ -393,7 +391,6 @@ module inu_top
       .pslverr_o        (pslverr_o),
       .enable_o         (enable),
       .ring_base_o      (ring_base),
-      .ctx_cfg_o        (ctx_cfg),
       .alloc_cfg_o      (alloc_cfg),
       .cfg_sel_i        (cfg_sel),
       .cond_cfg_o       (cond_cfg),
@@ -407,7 +404,6 @@ module inu_top
       .ctx_alloc_i      (ctx_alloc),
       .ctx_alloc_ok_o   (ctx_alloc_ok),
       .ctx_alloc_idx_o  (ctx_alloc_idx),
-      .ctx_stagger_o    (ctx_stagger),
       .ctx_drop_i       (ctx_drop),
       .ctx_drop_idx_i   (ctx_drop_idx),
       .hold_rel_i       (hold_rel),

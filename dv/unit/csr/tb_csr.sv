@@ -50,6 +50,7 @@ module tb_csr;
   logic ctx_alloc_ok;
   logic [CtxW-1:0] ctx_alloc_idx;
   logic [6:0] ctx_stagger;
+  inu_alloc_cfg_t alloc_cfg;
   logic ctx_drop = 0;
   logic [CtxW-1:0] ctx_drop_idx = '0;
   logic [HoldN-1:0] hold_rel = '0;
@@ -89,11 +90,11 @@ module tb_csr;
       .pslverr_o        (pslverr),
       .enable_o         (enable),
       .ring_base_o      (ring_base),
-      .ctx_cfg_o        (ctx_cfg),
+      .alloc_cfg_o      (alloc_cfg),
+      .cfg_sel_i        ('0),
       .ctx_alloc_i      (ctx_alloc),
       .ctx_alloc_ok_o   (ctx_alloc_ok),
       .ctx_alloc_idx_o  (ctx_alloc_idx),
-      .ctx_stagger_o    (ctx_stagger),
       .ctx_drop_i       (ctx_drop),
       .ctx_drop_idx_i   (ctx_drop_idx),
       .hold_rel_i       (hold_rel),
@@ -115,6 +116,10 @@ module tb_csr;
       .sfifo_level_i    (sfifo_level),
       .irq_o            (irq)
   );
+
+  // The contexts are internal to inu_csr since each unit gets its own fields
+  assign ctx_cfg = dut.ctx_cfg;
+  assign ctx_stagger = alloc_cfg.stagger;
 
   // STATISTICS STUB
   // Answers a read a fixed number of cycles after its request with its own tables.
