@@ -9,11 +9,6 @@ Targets
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
-Failing tests
--------------
-
-- ``enable_clear_lead``, ``enable_clear_joined`` and ``enable_clear_ref`` fail at the first frame after ``ENABLE`` is set again. The datapath note bypasses the temporal filter on the first frame that takes a context after ``ENABLE`` is set, and the block filters that frame against the reference written before ``ENABLE`` was cleared (first mismatch in ``enable_clear_ref``: frame 3, line 0, beat 0, expected 0037c003d4, got 003d40037c). Everything before that frame matches, and with the bypass on ``ENABLE`` taken out of the model the three cases pass with every pixel, DRAM byte and counter compared (run outside the suite).
-
 Layout and gate-level check
 ---------------------------
 
