@@ -17,7 +17,7 @@ The engine is eight units on one clock. Least area drives every choice: the long
                                   inu_tnr <--> inu_mem (reference read and write)
                                      | 20-bit value and 12-bit code
                                   inu_snr --> m_axis
-    APB4 <--> inu_csr --contexts--> every unit;  events --> inu_csr --> irq_o
+    APB4 <--> inu_csr --own settings--> each unit;  events --> inu_csr --> irq_o
 
 Units
 -----

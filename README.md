@@ -14,7 +14,7 @@ Inuvik-ISP is a raw-domain HDR merge and denoise engine for 3840-pixel staggered
                                          inu_tnr ◄───────┘ reference read and write
                                               │
                                          inu_snr ──► m_axis (40 b, 2 px of 20 b)
- APB4 ◄──► inu_csr ──contexts──► all units;  irq_o
+ APB4 ◄──► inu_csr ──own settings──► each unit;  irq_o
 ```
 
 ## Features
