@@ -144,7 +144,7 @@ The ring queue now frees a released range by marking its first slot, and the fre
 Review of the settings distribution
 -----------------------------------
 
-We reviewed the settings distribution (architecture note, Settings distribution) against the requirements, the rest of the architecture note, the interface note (Configuration and shadowing, Errors, Reset, Input stream, Output stream) and the struct definitions of the package, without the RTL of the units. Each case was worked by hand. The cases of the last column that exist were run on the RTL from before this change, which selects every setting per beat from the three contexts, and they pass there. The commit itself holds up. A commit in the cycle of a long start of frame or of a short one without partner, a newest context that is freed and granted again, a long frame released at a cut whose context is granted in the same cycle, reset and ``ENABLE`` all leave the contexts as the committed set did. The faults lie in when a consumer moves its select and what it still owes the previous frame at that moment. A test marked "to be added" does not exist yet.
+We reviewed the settings distribution (architecture note, Settings distribution) against the requirements, the rest of the architecture note, the interface note (Configuration and shadowing, Errors, Reset, Input stream, Output stream) and the struct definitions of the package, without the RTL of the units. Each case was worked by hand. The cases of the last column were run on the RTL from before this change, which selects every setting per beat from the three contexts, and on the RTL after it, and they pass on both. The commit itself holds up. A commit in the cycle of a long start of frame or of a short one without partner, a newest context that is freed and granted again, a long frame released at a cut whose context is granted in the same cycle, reset and ``ENABLE`` all leave the contexts as the committed set did. The faults lie in when a consumer moves its select and what it still owes the previous frame at that moment.
 
 .. list-table::
    :header-rows: 1
@@ -160,8 +160,8 @@ We reviewed the settings distribution (architecture note, Settings distribution)
      - ``cut_width_change``: 15 frames on dense timing with a read latency of 1 µs. Ten are cut in mid-line (eight on the short exposure, 1 to 100 beats into the line, and two on the long one), and each cut is followed by a frame whose ``WIDTH`` is halved or doubled by ``APPLY`` (64, 128 and 256), with the spatial filter off and on, compared exactly. ``cut_frame`` cuts in mid-line only at one width.
    * - U2. The spatial filter's table against the flush. Frames of 64x8 reach ``inu_snr`` back to back from a backlog, with ``SNR_RW`` changed on every frame. The last input beat of frame f is taken in cycle c, and the two flush rows of f leave in cycles c+1 to c+64 at the earliest. The first beat of f+1 is at the input in c+1 and its struct shows f+1 from c+3, when the plan builds the table. A single table is rewritten while the flush windows of f read it, so rows 6 and 7 of f get a mix of both frames' weights. The flush also reads f's scales and knee, which the struct no longer shows. If f+1 has ``SNR_EN`` 0, its first beat passes in c+3, ahead of about 60 flush beats of f, and the output leaves raster order.
      - high
-     - Two tables, chosen by a bank bit that travels with the window, so that f+1's table is built while f's flush reads the other one (512 more flip-flops). The flush keeps the few fields of f that it reads, and a beat of a frame with ``SNR_EN`` 0 waits until the previous frame's last flush beat has left. With one table instead, f+1's first beat must wait for the flush and the build, up to ``WIDTH`` + 66 cycles a frame start. That still fits the short FIFO at 3840 (1,100 beats of round trip and 1,920 of flush plus 66, against 3,839), but the interface note (Input stream) must then say so.
-     - ``snr_weights_b2b``, to be added: eight back-to-back 64x8 frames with ``SNR_SW``, ``SNR_RW`` and ``SNR_SCALE`` changed on each and ``SNR_EN`` cleared on every third, and the same sequence in the ``inu_snr`` unit test. ``nr_toggle`` toggles ``SNR_EN`` on dense frames but keeps the weights.
+     - The fix taken is a drain instead of two tables. ``inu_snr`` takes the next frame's first beat only after the previous frame's last filtered beat has left, then builds the one table in 51 cycles, and the first window of a frame reads it no earlier than 74 cycles after the first beat at the smallest ``WIDTH`` of 64 (assertion ``table_ready_at_use``). A frame with ``SNR_EN`` 0 waits behind the flush the same way. A second table would have cost 392 flip-flops.
+     - ``snr_weights_b2b``: ten back-to-back frames on dense timing with ``SNR_SW`` and ``SNR_RW`` changed on each (all-zero and all-255 weights among them), two ``GREEN_ODD`` changes, heights 8 to 10, one width of 66 and one ``SNR_SCALE_LO`` change. The ``inu_snr`` unit test changes the weights in every frame.
    * - U3. A consumer that keeps a copy (the spatial filter's table, a reference buffer's record in ``inu_tnr``) and refreshes it only when the beat's context differs from its select. Consecutive frames can carry the same index. Frames spaced 20,000 cycles apart each free their context before the next long start of frame, and an allocator that takes the lowest free context gives every frame context 0, which is also the newest. With ``SNR_RW`` changed by ``APPLY`` on each frame, the table keeps the first frame's weights for good. After a reset in mid-frame the first frame takes context 0 again, and a table built before the reset is used with the defaults.
      - medium
      - Every copy is refreshed at every start of frame. The wait for the struct may be skipped when the index is unchanged, because the struct then already shows the frame's context. The architecture note states both.
@@ -169,27 +169,27 @@ We reviewed the settings distribution (architecture note, Settings distribution)
    * - U4. Stages that work on the previous frame long after the next one has arrived, where a drain costs a memory round trip. The ring reader decides f's last line and moves to f+1, but its request register issues that line's bursts only when the read FIFO has room, hundreds of cycles later at 1 µs. With ``WIDTH`` 256 in f (2 bursts a line at 12 bits) and 64 in f+1 (1 burst), a burst count read from the struct at issue time gives f's last line one burst, and the join waits for beats that never come. In ``inu_tnr`` the write client asks for a reference burst up to 4 bursts behind the pixels, and the address uses f's ``REF_BASE`` and row pitch. With ``WIDTH`` 256 in f and 128 in f+1, row 7 of f is written at base + 256 · 7 instead of base + 512 · 7, over the second burst of row 3. f's write responses, which mark failed rows of its buffer, also arrive after f+1 has started.
      - high
      - What such a stage needs travels with its request: bursts a line in the reader's descriptor, and base, pitch and buffer in the reference write tag. Drain is not an option for these stages, because it adds a round trip to every frame start and to the context hold. The architecture note lists, per consumer, the stages behind the switch that read settings and how each gets them.
-     - ``width_change_ring`` (reader, 256 to 128 and back at stagger 64). ``ref_settings_b2b``: eight back-to-back frames of 256x8 and 128x8 in turn with the temporal filter on, both ``REF_BASE_A`` and ``REF_BASE_B`` changed on each, read latency and write responses at 1 µs, then four 128x8 frames that move the base of the buffer they write and keep the one they read, so that they filter. The DRAM layout checker checks every reference write and read, and the output is compared exactly. Assertion ``cfg_ctx_match``, to be added in every consumer: a stage that reads its struct holds a beat or request of the context that the select register of ``inu_csr`` names.
+     - ``width_change_ring`` (reader, 256 to 128 and back at stagger 64). ``ref_settings_b2b``: eight back-to-back frames of 256x8 and 128x8 in turn with the temporal filter on, both ``REF_BASE_A`` and ``REF_BASE_B`` changed on each, read latency and write responses at 1 µs, then four 128x8 frames that move the base of the buffer they write and keep the one they read, so that they filter. The DRAM layout checker checks every reference write and read, and the output is compared exactly. The ring reader's descriptors carry the bursts of their line, and ``inu_tnr``'s reference writer latches its burst address and buffer at the frame's first code, so neither reads the struct after the switch.
    * - U5. ``inu_stat`` is a tap without a ready, so it cannot hold the first beat as the plan asks. Its select shows f+1 two cycles after the beat appears at the merge output, which is in time only because ``inu_tnr`` holds the same beat for its own select. The tap's pipeline also applies f's last updates for up to six cycles after f's end of frame, while the struct already shows f+1 (stats with ``HIST_OFFSET``, ``ZONE_W`` and ``GREEN_ODD`` changed on back-to-back frames).
      - medium
      - The architecture note states that ``inu_stat`` relies on the hold of ``inu_tnr``, and that no stage of the tap past the second reads the struct. Fields needed later travel with the beat.
-     - ``stats_settings_b2b``: nine 64x24 frames on dense timing with the output ready in 65% of the cycles, ``HIST_OFFSET``, ``ZONE_W``, ``ZONE_H`` and ``GREEN_ODD`` changed on each, and every bank compared during the next frame (every zone and every bin that holds a count). Five frames come without a long exposure, so they need no ring read and queue at the join right behind the frame before. On the RTL before the change the first output beat of such a frame still leaves 44 to 54 cycles after the previous end of frame, and that of a frame with a long exposure 350 to 600 cycles after, so the case may not reach the six-cycle window there. Assertion ``cfg_ctx_match`` at the tap, to be added.
+     - ``stats_settings_b2b``: nine 64x24 frames on dense timing with the output ready in 65% of the cycles, ``HIST_OFFSET``, ``ZONE_W``, ``ZONE_H`` and ``GREEN_ODD`` changed on each, and every bank compared during the next frame (every zone and every bin that holds a count). Five frames come without a long exposure, so they need no ring read and queue at the join right behind the frame before. On the RTL before the change the first output beat of such a frame still leaves 44 to 54 cycles after the previous end of frame, and that of a frame with a long exposure 350 to 600 cycles after, so the case may not reach the six-cycle window there. Assertions ``beat_settings_own`` and ``pixel_settings_own`` of ``inu_stat``.
    * - U6. The ingress geometry of a paired short frame. At stagger 2 the long start of frame of f takes context 1 with ``WIDTH`` 128. Firmware then writes ``WIDTH`` 64 and ``APPLY``, and two lines later the short start of frame of f pairs without a grant. The grant port now shows the pending set, because ``APPLY`` is set. An ingress that latches the short frame's geometry from that port, as "once for the short one" reads, ends every short line at beat 32 with ``GEOM_S`` while the frame's context says 128.
      - medium
      - A paired short frame copies the long frame's latched width, height and stagger. Only a short frame without partner latches from its grant.
-     - ``apply_between_sof``: 13 frames in which the next frame's ``WIDTH``, ``HEIGHT`` and ``RATIO`` (on some also ``STAGGER`` and the filter enables) are written with ``APPLY`` after long line 1 to S + 1, between every long start of frame and its partner, at staggers 2 and 8, compared exactly. The same sequence in the ``inu_rx`` unit test is to be added.
+     - ``apply_between_sof``: 13 frames in which the next frame's ``WIDTH``, ``HEIGHT`` and ``RATIO`` (on some also ``STAGGER`` and the filter enables) are written with ``APPLY`` after long line 1 to S + 1, between every long start of frame and its partner, at staggers 2 and 8, compared exactly. The same sequence in the ``inu_rx`` unit test does not exist.
    * - U7. The context hold budget. The interface note (Configuration and shadowing) holds a context for the period P plus about 2,600 cycles, and three contexts cover P when P + 2,600 is at most 3P, so 1,300 cycles has no margin. Every consumer on the path to the first reference read now waits two cycles for its struct at a frame start (join, conditioning, merge, temporal filter), which is 8 cycles and a minimum spacing of 1,304. Each unit that drains adds its depth, and the temporal filter alone is deeper than its 15-stage square roots. At stagger 64 a frame has at least 67 lines, or 4,288 port cycles at 64 pixels, so the minimum spacing cannot occur there.
      - medium
-     - Each unit's section states its frame-start stall, the interface note adds their sum to the hold, and the minimum spacing becomes half of 2,600 plus that sum, or the real hold at 64x8 is measured and the margin stated.
-     - ``ctx_min_spacing``, to be added: 64x8 frames with long starts exactly 1,300 cycles apart, staggers 0 and 5, settings changed on every frame, memory at 1 µs, no ``MISSING`` and exact frames, with the longest hold reported.
+     - The interface note (Configuration and shadowing) now gives the hold as the frame period plus the stagger's lines, two output lines, three memory round trips and the output stall that the frame sees, with a reserve of 50 cycles for the frame-start stalls of the units, and limits the output stall at the 1,300-cycle minimum period accordingly.
+     - ``ctx_stall_limit`` (stalls at the stated limit on every third frame at the 1,300-cycle period, every frame delivered) and ``ctx_stall_past`` (a stall past it loses the stated frame and counts ``MISSING``). The hold at 64x8 was measured at about 2,630 cycles against the 3,900 that three periods give.
    * - U8. A consumer that accepts the first beat once its own select names the beat's context. The beat appears in cycle c and the consumer's select shows f+1 in c+1, but the select register of ``inu_csr`` loads only at the end of c+1, so the beat taken in c+1 uses f's struct (``RATIO`` changed on every frame scales f+1's first beat by f's ratio).
      - medium
      - The consumer waits until a copy of its select delayed by one cycle names the context, which is the register that ``inu_csr`` holds. The architecture note gives the wait as two cycles from the beat's arrival.
-     - ``regs_b2b`` (``RATIO`` and other settings changed on every frame, compared exactly), and assertion ``cfg_ctx_match``.
+     - ``regs_b2b`` (``RATIO`` and other settings changed on every frame, compared exactly), and the assertions of each consumer that the stage reading its struct holds a beat of the context named by the select register of ``inu_csr`` (``frame_settings_stage1`` to ``3`` and ``ghost_table_of_own_context`` in ``inu_mrg``, ``settings_of_frame`` in ``inu_snr``, ``select_names_frame`` in ``inu_tnr``, ``beat_settings_own`` and ``pixel_settings_own`` in ``inu_stat``, ``select_one_ahead`` in the ring reader). The ``inu_rx`` conditioning and the join have no such assertion.
    * - U9. The reset value of the select registers is not given. After a reset in mid-frame the first frame can take context 0, and a consumer whose select already names 0 does not wait (U3). The struct then relies on the register of ``inu_csr`` showing 0 in the first cycle after reset, which a register without reset, or one loaded only on a change, does not.
      - low
      - Both select registers of every consumer reset to 0, so that the structs show the defaults of context 0 from the first cycle after reset.
-     - ``reset_mid_frame``, the gate-level check that every control output is known after reset, and assertion ``cfg_ctx_match``.
+     - ``reset_mid_frame``, ``snr_weights_sparse`` (a reset in mid-frame followed by frames with new weights) and the gate-level check that every control output is known after reset.
    * - U10. The plan says that a consumer reads its struct straight from the port and keeps no copy. The temporal filter must still keep, per reference buffer, the ``WIDTH``, ``HEIGHT``, base and compander it was written with. Read literally, the rule decodes the reference with the current frame's compander, which is fault R3 again.
      - low
      - The architecture note names the buffer record as a copy, taken from the struct while it names the writing frame.
