@@ -2,6 +2,7 @@
 set root $::env(REPO_ROOT)
 set out $::env(PATHS_OUT)
 set units $::env(UNITS)
+cd $root
 set flops {$dff,$adff,$dffe,$adffe,$sdff,$sdffe,$sdffce,$aldff,$aldffe,$dffsr,$dffsre,$dlatch,$adlatch}
 set tmp [file join [file dirname $out] port_paths.sel]
 set fh [open $out w]
