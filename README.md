@@ -72,8 +72,9 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Companding error | below 0.25 sigma at every level | worst 0.164 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | calculation: 450 MHz / (3,840 x 2,250 cycles), see known issues |
-| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 504.1 kbit (464,896 macro bits in 41 macros, 39,233 flip-flops) | `make synth` |
-| Clock, slow corner, after synthesis, before placement, data pins (reset recovery is timed by `make pnr`) | 450 MHz, no negative slack | worst setup slack +472.7 ps | `make synth` |
+| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.0 kbit (464,896 macro bits in 41 macros, 37,084 flip-flops) | `make synth` |
+| Clock, slow corner, after synthesis, before placement, data pins (reset recovery is timed by `make pnr`) | 450 MHz, no negative slack | worst setup slack +453.2 ps | `make synth` |
+| Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6) | `make synth` |
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | `inu_mem` met; `inu_rx` and `inu_stat` routed with timing met and two DRC violations each; five units not routed (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats compared with the reference model, 194 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 96 s, run 27 min) | `make gls` |
@@ -88,19 +89,21 @@ The coverage figures are from one run of the whole suite with random initial sta
 
 ### Area
 
-`make synth` keeps the eight units apart (313,513 cells in all, 41,876 µm² of standard cells and 19,680 µm² of macros).
+`make synth` keeps the eight units apart. Each unit now takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts) instead of five (architecture note, Settings distribution). The table gives each figure before that change and after it, as `before / after`, both from `make synth` on the default build. Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block went from 313,513 to 304,469 cells, from 41,876 to 40,267 µm² of standard cells and from 39,233 to 37,084 flip-flops, with 19,680 µm² of macros in both.
 
-| Unit | Cells | Flip-flops | Macros | Macro bits | Standard cells (µm²) | Macros (µm²) |
-| --- | --- | --- | --- | --- | --- | --- |
-| inu_rx | 18,514 | 792 | 0 | 0 | 2,047 | 0 |
-| inu_stg | 21,124 | 3,378 | 13 | 137,216 | 2,879 | 5,739 |
-| inu_mem | 2,153 | 569 | 0 | 0 | 353 | 0 |
-| inu_mrg | 33,059 | 3,489 | 8 | 65,536 | 4,389 | 2,752 |
-| inu_tnr | 81,841 | 11,900 | 4 | 24,576 | 11,417 | 1,009 |
-| inu_snr | 94,819 | 6,624 | 8 | 196,608 | 11,803 | 8,250 |
-| inu_stat | 12,943 | 2,360 | 8 | 40,960 | 1,933 | 1,930 |
-| inu_csr | 49,041 | 10,119 | 0 | 0 | 7,053 | 0 |
-| top level | 19 | 2 | 0 | 0 | 2 | 0 |
+| Unit | Cells | Flip-flops | Macros | Macro bits | Standard cells (µm²) | Macros (µm²) | Input bits | Output bits |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| inu_rx | 18,514 / 15,773 | 792 / 975 | 0 | 0 | 2,047 / 1,773 | 0 | 5,983 / 1,238 | 163 / 165 |
+| inu_stg | 21,124 / 21,062 | 3,378 / 3,394 | 13 | 137,216 | 2,879 / 2,884 | 5,739 | 6,113 / 295 | 329 / 333 |
+| inu_mem | 2,153 / 2,153 | 569 / 569 | 0 | 0 | 353 / 353 | 0 | 628 / 628 | 415 / 415 |
+| inu_mrg | 33,059 / 32,906 | 3,489 / 3,572 | 8 | 65,536 | 4,389 / 4,388 | 2,752 | 5,944 / 348 | 47 / 51 |
+| inu_tnr | 81,841 / 79,827 | 11,900 / 11,628 | 4 | 24,576 | 11,417 / 11,134 | 1,009 | 6,071 / 577 | 325 / 327 |
+| inu_snr | 94,819 / 85,092 | 6,624 / 6,386 | 8 | 196,608 | 11,803 / 10,687 | 8,250 | 5,941 / 342 | 47 / 49 |
+| inu_stat | 12,943 / 12,936 | 2,360 / 2,372 | 8 | 40,960 | 1,933 / 1,935 | 1,930 | 5,945 / 111 | 74 / 76 |
+| inu_csr | 49,041 / 54,701 | 10,119 / 8,186 | 0 | 0 | 7,053 / 7,112 | 0 | 195 / 197 | 8,103 / 2,229 |
+| top level | 19 / 19 | 2 / 2 | 0 | 0 | 2 / 2 | 0 | | |
+
+`inu_csr` lost 1,933 flip-flops but gained cells and 59 µm², because the three-way selects of each consumer's fields now sit in it, and a grant copies either the pending set or the newest context (see Known issues). `inu_rx` gained 183 flip-flops for the input stage and output FIFO that removed its input-to-output paths. `inu_snr` reads a 49-entry table of spatial-by-range weight products, built once per frame by one multiplier, instead of the 26 spatial-by-range multipliers of its two lanes.
 
 ### Layout
 
