@@ -29,9 +29,10 @@ Area
 
 The block goes into a SoC where SRAM is the largest cost, so these units are listed because their logic area is out of proportion to their job (figures from ``make synth``, standard cells only).
 
-- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts, 7,824 of its 8,177 flip-flops as counted by Yosys before mapping). The last ``make synth`` ran with a fifth copy, the committed set, and gave 10,119 flip-flops and 7,053 µm² or 17% of the standard-cell area. It has not been run since the committed set was removed. A register-file macro, or contexts that hold only the per-frame fields, would do.
-- ``inu_tnr`` takes 11,417 µm² (27%) with 11,900 flip-flops. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
-- ``inu_snr`` took 11,803 µm² and 94,819 cells in the last ``make synth``, with 78 tap multipliers (13 taps, three products each, two lanes). The product of spatial and range weight now comes from a table of the frame, built by one multiplier, in place of 26 of them. ``make synth`` has not been run since, so these figures are from before the table.
+- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,186 flip-flops, 54,701 cells and 7,112 µm² or 18% of the standard-cell area. Removing the committed set saved 1,933 flip-flops, but the unit grew by 5,660 cells and 59 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
+- ``inu_tnr`` takes 11,134 µm² (28%) with 11,628 flip-flops. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
+- ``inu_snr`` takes 10,687 µm² and 85,092 cells. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
+- The ring reader and the join of ``inu_stg`` each take a select and a geometry struct, although both always name the same context, so one select would do.
 
 Weaknesses
 ----------
