@@ -34,7 +34,7 @@ export ADDITIONAL_LIBS = $(foreach m,$(FAKE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
-# A die sized by cells alone is too small for the 6,146 pins of inu_rx and for the 166.6 um
+# A die sized by cells alone is too small for the 1,400 pins of inu_rx and for the 166.6 um
 # tall short-FIFO macro of inu_stg, so these two units get a lower utilization
 ifeq ($(UNIT),inu_rx)
 export CORE_UTILIZATION = 30
@@ -46,13 +46,12 @@ endif
 # result clear of the small residue that real wires bring at the fast corner.
 export HOLD_SLACK_MARGIN = 10
 # The flow stops hold repair when new buffers reach 20% of the cells or after 10,000 passes. A
-# unit as its own top has thousands of input ports at the 20 ps minimum port delay, most of them
-# straight into a register, so syn/platform.tcl raises both limits.
+# unit as its own top has hundreds of input ports, most of them straight into a register, so
+# syn/platform.tcl raises both limits.
 override export PLATFORM_TCL = $(REPO_ROOT)/syn/platform.tcl
 export HOLD_BUFFER_PERCENT = 60
 export HOLD_MAX_PASSES = 40000
 export PLACE_DENSITY = 0.55
-# A unit as its own top carries every frame context on its ports (about 6,000 pins on inu_stat),
-# so pins sit one track apart to fit the perimeter of a die sized by its cells.
+# Pins sit one track apart to fit the perimeter of a die sized by its cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PRE_IO_PLACEMENT_TCL = $(REPO_ROOT)/syn/io_clock.tcl

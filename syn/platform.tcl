@@ -2,11 +2,10 @@
 source $::env(PLATFORM_DIR)/liberty_suppressions.tcl
 
 # HOLD REPAIR
-# Every unit as its own top has thousands of input ports at the 20 ps minimum port delay, and
-# each one straight into a register needs its own hold buffer. The flow's default limit of
-# 20% of the cells in new buffers stops hold repair of the small units before it is done, and
-# its default of 10,000 passes stopped inu_tnr with 9,627 endpoints to repair, so repair_timing
-# gets higher limits for both.
+# Every unit as its own top has hundreds of input ports, and each one straight into a register
+# may need a hold buffer. The flow's default limit of 20% of the cells in new buffers stopped
+# hold repair of the small units before it was done, and its default of 10,000 passes stopped
+# inu_tnr, so repair_timing gets higher limits for both.
 if { [info commands inu_repair_timing] eq "" } {
   rename repair_timing inu_repair_timing
   proc repair_timing { args } {
