@@ -125,7 +125,7 @@ Function
    * - One 450 MHz clock for pixels, AXI and APB.
      - Architecture
      - ``make synth`` (slow corner, before placement). ``make pnr`` for the layout.
-     - +472.7 ps setup slack after synthesis, data pins only (``make synth``)
+     - +453.2 ps setup slack after synthesis, data pins only (``make synth``)
      - missed, because only ``inu_mem`` meets every layout criterion
 
 Builds
@@ -166,7 +166,7 @@ Targets
    * - Line storage of at most 640 kbit of SRAM and flops at 3840, reported by ``make synth``.
      - Architecture: Storage budget
      - ``make synth``, which fails above 640 kbit.
-     - 504.1 kbit (``make synth``)
+     - 502.0 kbit (``make synth``)
      - met
    * - No input overflow at 12 bits and 4K60 line timing, with 1 µs read latency and random stalls that hold the memory to 75% of its peak.
      - Interface: Input stream
@@ -312,7 +312,7 @@ Sign-off
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 1,486 s on two cores with the other cores loaded
+     - 1,128 s on two cores with the other cores loaded
      - met
    * - A release has every feature and no known data corruption or hang.
      - Known issues

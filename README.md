@@ -57,7 +57,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run (1280, 10, 8) and (4096, 14, 64).
 
-`.ci/run` took 25 minutes on two cores (1,486 s, `env HOME= CI=true taskset -c 0,1 bash .ci/run` in a fresh clone, while layouts, a gate-level run and stress simulations loaded the other cores): lint 17 s, elab 35 s, test 741 s, coverage 4 s, formal 82 s, mutants 606 s, and it ended with `139 passed, 0 failed`. It has not been timed on an idle machine.
+`.ci/run` took 19 minutes on two cores (1,128 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone, while five layouts and a gate-level run loaded the machine): lint 16 s, elab 29 s, test 504 s, coverage 6 s, formal 75 s, mutants 498 s, and it ended with `153 passed, 0 failed`. It has not been timed on an idle machine.
 
 ## Measured results
 
@@ -76,14 +76,14 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Clock, slow corner, after synthesis, before placement, data pins (reset recovery is timed by `make pnr`) | 450 MHz, no negative slack | worst setup slack +453.2 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6) | `make synth` |
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | `inu_mem` met; `inu_rx` and `inu_stat` routed with timing met and two DRC violations each; five units not routed (see Layout below) | `make pnr` |
-| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset | `make gls` |
-| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,744 cycles, 512 of 512 output beats compared with the reference model, 194 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 96 s, run 27 min) | `make gls` |
-| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.4% branches, 19 of 19 cover points | `make coverage` |
+| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 33 s, run 106 s) | `make gls` |
+| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 43 s, run 1,152 s) | `make gls` |
+| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 15 of 16 RTL cover statements (see Known issues) | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, seven deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the three builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
-| CI time, six targets | aims at half an hour | 1,486 s on two cores, other cores loaded | `.ci/run` |
+| CI time, six targets | aims at half an hour | 1,128 s on two cores, other cores loaded | `.ci/run` |
 
 The coverage figures are from one run of the whole suite with random initial state.
 
