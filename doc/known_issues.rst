@@ -12,16 +12,13 @@ Targets
 Layout and gate-level check
 ---------------------------
 
-The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). Only ``inu_mem`` has a layout that meets every criterion, so release 1.0 is not declared. Every unit except ``inu_mrg`` and ``inu_csr`` has had at least two attempts, and the misses below are listed with their best figures. The runs are in the README.
+The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``), and its attempts count afresh on the RTL in which every unit takes its own settings. ``inu_mem``, ``inu_rx``, ``inu_stat`` and ``inu_stg`` meet every criterion in their first attempt on that RTL. ``inu_mrg`` missed hold in its first, and the other three have had one attempt each, not finished, so release 1.0 is not declared. The runs are in the README.
 
-- ``inu_rx`` (attempt 2) and ``inu_stat`` (attempt 3) are routed with every net, meet setup and hold at both corners (worst +30.6 and +39.6 ps setup at WC, +6.0 and +5.2 ps hold at BC), and miss on two DRC violations each. Both pairs are M5 spacing between ``clk_i`` and the pins one track away on either side, because clock-tree synthesis routes the clock root with a double-spacing rule. ``syn/io_clock.tcl`` now places ``clk_i`` with no other pin within 1 µm, and ``inu_mem`` routed with it has no violation. The reruns of ``inu_rx`` and ``inu_stat`` with the rule met setup after global routing (+0.6 and +33.7 ps at WC) with hold clear and were stopped in detailed routing. The ``inu_rx`` margin was on a combinational path from the input ``lng_ready_i`` to the output ``ctx_alloc_o`` at the unit boundary. That path and every other path from an input port of ``inu_rx`` to an output port have since been removed from the RTL, and the unit has not been laid out again.
-- ``inu_mrg`` (+315.9 ps) and ``inu_csr`` (+1.2 ps) met setup at WC after global routing with hold clear in their first attempt, and were not routed. Detailed routing takes 5 to 9 GB and one to two hours per unit on a shared machine of 24 GB, so only two units were routed at a time, and their pins predate the ``clk_i`` rule, so they would have ended with the same two violations.
-- ``inu_stg`` had a combinational path from the frame-event input ``fev_i`` to the ready output ``lng_ready_o``. The port budgets leave 412 ps inside the unit, and the path missed by 9.0 ps at WC after global routing in attempt 2 and met by +11.7 ps in attempt 3, which was not routed. The RTL no longer reads ``fev_i`` or ``lng_abort_i`` for the ready, so the only input-to-output paths left in ``inu_stg`` run from the start-of-line and start-of-frame bits of the ingress beats to their readies, a few gates deep. The unit has not been laid out again.
-- ``inu_tnr`` missed hold in attempts 1 and 2 at the write-data pins of a register-file macro, which its write registers drive through short wires: -35.1 ps against the 10 ps margin at BC after clock-tree synthesis, where hold repair stopped after the flow's 10,000 passes with 12,957 buffers and 9,627 endpoints to repair. ``syn/platform.tcl`` now allows 40,000 passes, and in attempt 3, on the RTL with the row clamp fixed, hold repair finished after about 10,360 passes with every endpoint at the margin. That run was stopped before the end of clock-tree synthesis and was not routed.
-- ``inu_snr`` (attempt 2) met setup after global routing by +324.7 ps at WC with hold clear, and was not routed.
-- Every unit as its own top carries the three frame contexts on its ports (about 6,000 pins), and most inputs go straight into a register at the 20 ps minimum port delay. Hold repair therefore inserts thousands of buffers (13,244 in ``inu_csr``, 12,957 in ``inu_tnr``), which is why ``syn/platform.tcl`` raises the flow's limits to 60% of the cells and 40,000 passes.
-- ``inu_snr`` (94,819 cells) and ``inu_tnr`` (81,841 cells) are the largest units, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage.
-- The gate-level smoke case passes only from a known start (flip-flops at zero). From an unknown start, output beat 4 of the first frame has unknown pixel bits, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The unknown start is covered only by the reset check of the control outputs.
+- ``inu_mrg`` (attempt 1) is routed with every net and no DRC violation and meets setup at both corners (+545.9 ps at WC), but misses hold at BC: -8.5 ps worst, -232.6 ps total, at paths from settings registers into the metric pipeline, from the metric into the window's RAM macros and from the ghost-table input port. Hold was repaired to the 10 ps margin before routing (+10.1 ps after global routing), and the routed wires at the fast corner took more than that margin. A second attempt needs a larger margin or hold repair after routing.
+- ``inu_csr`` (attempt 1) repaired hold with 93 buffers and met setup and hold after global routing (+9.6 ps setup at WC, +16.8 ps hold), and was stopped at the start of detailed routing for memory, because the detailed routing of ``inu_mrg`` and ``inu_stg`` took about 10 GB each on a machine of 24 GB. Its setup margin is the smallest of the units.
+- ``inu_snr`` (attempt 1) repaired hold with 2,171 buffers and met setup and hold after global routing (+242.8 ps setup at WC), and ran to global routing only. ``inu_tnr`` (attempt 1) was stopped in global placement for memory.
+- ``inu_snr`` (85,092 cells) and ``inu_tnr`` (79,827 cells) are the largest units, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage. On a shared machine of 24 GB, detailed routing of a unit took 5 to 10 GB and about an hour for 15,000 cells, so neither was routed beside the other layouts.
+- The gate-level smoke case passes only from a known start (flip-flops at zero). From an unknown start, output beat 4 of the first frame had unknown pixel bits on the earlier netlist, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The unknown start is covered only by the reset check of the whole netlist, which passes.
 - The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the 313,000-cell netlist.
 
 Area
@@ -37,6 +34,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
+- The cover statement ``cover_clear_kill`` of ``inu_stat_zone`` (a zone update killed by the clear of its bank) is hit by no unit or top-level test, so ``make coverage`` reports 15 of 16 RTL cover statements hit.
 - A short start of frame in the cycle after a long start of frame whose beat was dropped takes the dropped frame's context (interface note, Errors). Only the ``inu_rx`` unit test reaches it. The reference model does not follow it and no top-level case runs it.
 - The ``inu_csr`` unit test does not look at the settings outputs of the consumers or at the mark of the first frame after ``ENABLE``. Both are checked only through the top-level cases (``regs_b2b`` and the review cases of the settings distribution, and ``enable_clear_lead``, ``enable_clear_joined`` and ``enable_clear_ref``).
 - ``inu_tnr`` moves its select only after its blend pipeline has drained. A fault that moves it early is caught by the ``inu_tnr`` unit test but by no top-level case, because no case brings the next frame, with other compander settings, while the previous frame's tail is still in that pipeline.

@@ -302,17 +302,17 @@ Sign-off
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
      - ``make pnr``.
-     - ``inu_mem`` routed with 0 DRC violations, setup +64.3 ps at WC, hold +5.5 ps at BC. ``inu_rx`` and ``inu_stat`` routed with timing met and two DRC violations each at ``clk_i``
-     - missed, because only ``inu_mem`` meets every criterion (README: Layout)
+     - ``inu_mem``, ``inu_rx``, ``inu_stg`` and ``inu_stat`` routed on the final RTL with 0 DRC violations and setup and hold met at WC and BC. ``inu_mrg`` routed, hold -8.5 ps at BC. ``inu_csr`` and ``inu_snr`` met setup and hold after global routing, ``inu_tnr`` was not placed
+     - missed, because four units have no layout that meets every criterion (README: Layout)
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
      - README: Measured results
      - ``make gls``: the reset check from unknown state and the ``gls_smoke`` case against the reference model, in Icarus on the ``make synth`` netlist.
-     - 14 of 14 control outputs known, 512 of 512 output beats of ``gls_smoke`` (``make gls``)
+     - 14 of 14 control outputs known, 512 of 512 output beats of ``gls_smoke`` on the netlist of the final RTL (``make gls``)
      - met, with the smoke case started from known flip-flop values (known issues)
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 1,128 s on two cores with the other cores loaded
+     - 999 s on two cores with the other cores loaded
      - met
    * - A release has every feature and no known data corruption or hang.
      - Known issues

@@ -51,13 +51,13 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 | `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue, all unbounded, with their cover tasks and Verilator runs of the same properties (formal verification note) |
 | `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (note Mutants) |
 | `make model` | Rumur model checks of the ring and reference ordering, and of the ring reader pipeline cycle by cycle, outside CI (note Model check of the memory ordering rules) |
-| `make synth` | ASAP7 synthesis of the default build with the storage, timing and per-unit area report, outside CI |
+| `make synth` | ASAP7 synthesis of the default build with the storage, timing and per-unit area report, and the port bits and input-to-output paths of every unit checked against the architecture note, outside CI |
 | `make pnr` | the OpenROAD flow to a routed layout, unit by unit (`UNIT=inu_stat`, or all eight without `UNIT`), with the timing of both corners and the layout report, outside CI |
 | `make gls` | reset from unknown state, then the `gls_smoke` case against the reference model, on the `make synth` netlist in Icarus, outside CI |
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run (1280, 10, 8) and (4096, 14, 64).
 
-`.ci/run` took 19 minutes on two cores (1,128 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone, while five layouts and a gate-level run loaded the machine): lint 16 s, elab 29 s, test 504 s, coverage 6 s, formal 75 s, mutants 498 s, and it ended with `153 passed, 0 failed`. It has not been timed on an idle machine.
+`.ci/run` took 17 minutes on two cores (999 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone, while two layouts loaded the machine): lint 12 s, elab 27 s, test 464 s, coverage 4 s, formal 51 s, mutants 441 s, and it ended with `154 passed, 0 failed`. It has not been timed on an idle machine.
 
 ## Measured results
 
@@ -75,7 +75,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.0 kbit (464,896 macro bits in 41 macros, 37,084 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement, data pins (reset recovery is timed by `make pnr`) | 450 MHz, no negative slack | worst setup slack +453.2 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6) | `make synth` |
-| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | `inu_mem` met; `inu_rx` and `inu_stat` routed with timing met and two DRC violations each; five units not routed (see Layout below) | `make pnr` |
+| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | `inu_mem`, `inu_rx`, `inu_stg` and `inu_stat` met on the final RTL; `inu_mrg` routed, missing hold at BC by 8.5 ps; `inu_csr` and `inu_snr` met setup and hold after global routing and are not routed; `inu_tnr` not placed (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 33 s, run 106 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 43 s, run 1,152 s) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 15 of 16 RTL cover statements (see Known issues) | `make coverage` |
@@ -83,7 +83,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, seven deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the three builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
-| CI time, six targets | aims at half an hour | 1,128 s on two cores, other cores loaded | `.ci/run` |
+| CI time, six targets | aims at half an hour | 999 s on two cores, other cores loaded | `.ci/run` |
 
 The coverage figures are from one run of the whole suite with random initial state.
 
@@ -107,47 +107,24 @@ The coverage figures are from one run of the whole suite with random initial sta
 
 ### Layout
 
-Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps and a minimum of 20 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. Hold repair may add buffers up to 60% of a unit's cells and run up to 40,000 passes (`syn/platform.tcl`), because every unit has thousands of input ports at the 20 ps minimum delay. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing. Each figure is from one run of `make pnr UNIT=<unit>`, read by `syn/report.py` (worst slack in ps, no total negative slack in any routed run).
+Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The minimum port delay is 32 ps, the fastest clock-to-output delay of the library's flip-flops at the BC corner, and hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing. Each figure is from one run of `make pnr UNIT=<unit>` on the RTL in which every unit takes its own settings, read by `syn/report.py` (worst slack in ps, no total negative slack in any routed run). The attempts count afresh on this RTL.
 
 | Unit | Attempt | Cells | Utilization | Setup WC / BC | Hold WC / BC | Nets unrouted | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| inu_mem | 4 | 4,616 | 64% | +64.3 / +244.4 | +44.5 / +5.5 | 0 | 0 | met |
-| inu_rx | 2 | 21,380 | 35% | +30.6 / +227.2 | +61.5 / +6.0 | 0 of 24,966 | 2 | missed: two M5 spacing violations at `clk_i` |
-| inu_stat | 3 | 16,385 | 44% | +39.6 / +236.8 | +44.7 / +5.2 | 0 of 18,352 | 2 | missed: two M5 spacing violations at `clk_i` |
-| inu_stg | 3 | | | +11.7 at WC after global routing | clear after global routing | not routed | | missed: not routed |
-| inu_mrg | 1 | | | +315.9 at WC after global routing | clear | not routed | | missed: not routed |
-| inu_csr | 1 | | | +1.2 at WC after global routing | clear | not routed | | missed: not routed |
-| inu_tnr | 3 | | | no violation after clock-tree synthesis | hold repaired to the 10 ps margin after clock-tree synthesis | not routed | | missed: not routed |
-| inu_snr | 2 | | | +324.7 at WC after global routing | clear after global routing | not routed | | missed: not routed |
+| inu_mem | 1 | 3,120 | 51% | +103.0 / +263.9 | +7.7 / +9.3 | 0 of 3,874 | 0 | met |
+| inu_rx | 1 | 16,044 | 32% | +465.1 / +889.9 | +32.6 / +13.9 | 0 of 17,436 | 0 | met |
+| inu_stat | 1 | 12,786 | 42% | +183.4 / +301.4 | +28.5 / +11.6 | 0 of 14,680 | 0 | met |
+| inu_mrg | 1 | 32,094 | 41% | +545.9 / +1,013.5 | +25.8 / -8.5 | 0 of 32,559 | 0 | missed: hold at BC, -8.5 ps worst and -232.6 ps total |
+| inu_stg | 1 | 22,935 | 26% | +99.6 / +271.0 | +30.2 / +15.2 | 0 of 24,943 | 0 | met |
+| inu_csr | 1 |  |  | +9.6 at WC after global routing | +16.8 after global routing | not routed | | unfinished: hold repaired with 93 buffers, stopped at the start of detailed routing for memory |
+| inu_snr | 1 | 90,175 | 41% | +242.8 at WC after global routing | +10.1 after global routing | not routed | | unfinished: hold repaired with 2,171 buffers, run to global routing only |
+| inu_tnr | 1 |  |  |  |  | not routed | | unfinished: stopped in global placement for memory |
 
-The attempts in order:
-
-| Unit | Attempt | Result |
-| --- | --- | --- |
-| inu_mem | 1 (earlier RTL) | routed, 0 DRC violations, setup +7.1 ps at WC, hold -2.3 ps at BC (missed) |
-| inu_mem | 2 (hold buffers up to 20%) | stopped in clock-tree synthesis, hold repair at the buffer limit with -13.8 ps (missed) |
-| inu_mem | 3 | routed, 4,546 cells, 0 DRC violations, setup +76.4 ps at WC, hold +9.2 ps at BC (met) |
-| inu_mem | 4 (with the `clk_i` pin rule) | routed, as in the table above (met) |
-| inu_stat | 1 | stopped at pin placement, about 6,000 pins on the die's perimeter (pins now one track apart) |
-| inu_stat | 2 (hold buffers up to 20%) | stopped in clock-tree synthesis, hold repair at the buffer limit with -27.7 ps at the register-file macros (missed) |
-| inu_stat | 3 | routed after 64 iterations of detailed routing, as in the table above. The two violations are between `clk_i` and its neighbours one track away, because clock-tree synthesis gives the clock root a double-spacing rule (missed) |
-| inu_stat | 4 (with the `clk_i` pin rule) | hold repaired (3,498 buffers); after global routing +33.7 ps setup at WC and hold clear; stopped in detailed routing (unfinished) |
-| inu_rx | 1 | stopped at pin placement, 6,146 pins against 5,956 positions on a die sized by its cells |
-| inu_rx | 2 (RTL before the frame-event kinds were re-encoded) | routed after 64 iterations of detailed routing, as in the table above, with the same two violations at `clk_i` (missed) |
-| inu_rx | 3 (with the `clk_i` pin rule) | hold repaired (575 buffers); after global routing +0.6 ps setup at WC on the path from the input `lng_ready_i` to the output `ctx_alloc_o`, and hold clear; stopped in detailed routing (unfinished) |
-| inu_stg | 1 | stopped in floorplanning, the 2048x39 macro is taller than a core sized by its cells |
-| inu_stg | 2 (hold buffers up to 20%) | after global routing -9.0 ps setup at WC on the path from `fev_i` to the output port `lng_ready_o`; stopped in detailed routing (missed) |
-| inu_stg | 3 (frame-event kinds re-encoded, without the `clk_i` pin rule) | hold repaired (4,743 buffers); after global routing +11.7 ps setup at WC on the path from `fev_i` to `lng_ready_o` and hold clear; stopped before detailed routing, which takes hours on the shared machine and would have ended with the `clk_i` violations (unfinished) |
-| inu_mrg | 1 (hold buffers up to 20%) | hold repaired (3,386 buffers); after global routing +315.9 ps setup at WC and hold clear; stopped by the kernel's out-of-memory killer in detailed routing (9.1 GB, with four other layouts running) (unfinished) |
-| inu_csr | 1 (hold buffers up to 20%) | hold repaired (13,244 buffers); after global routing +1.2 ps setup at WC and hold clear; stopped at the start of detailed routing (unfinished) |
-| inu_tnr | 1 and 2 (earlier RTL) | hold repair stopped after the flow's 10,000 passes (12,957 buffers) with -35.1 ps against the 10 ps margin at the write-data pins of a register-file macro (missed) |
-| inu_tnr | 3 (hold repair up to 40,000 passes, without the `clk_i` pin rule) | placed and clock tree built with no setup violation; hold repair finished after about 10,360 passes with 14,191 buffers and every endpoint at the 10 ps margin; stopped before the end of clock-tree synthesis (unfinished) |
-| inu_snr | 1 (earlier RTL) | placed and clock tree built with no setup violation, stopped in global routing (unfinished) |
-| inu_snr | 2 (without the `clk_i` pin rule) | hold repaired (5,334 buffers); after global routing +324.7 ps setup at WC and hold clear; stopped before detailed routing for the same reasons as `inu_stg` (unfinished) |
+With each unit's own settings on its ports and the new hold constraints, hold repair adds tens to a few thousand buffers per unit (14 in `inu_mrg`, 62 in `inu_rx`, 93 in `inu_csr`, 94 in `inu_mem`, 250 in `inu_stat`, 1,696 in `inu_stg`, 2,171 in `inu_snr`) where the RTL before needed thousands (13,244 in `inu_csr`). On that earlier RTL, with the three contexts on every unit's ports and a 20 ps minimum port delay under the 50 ps uncertainty, only `inu_mem` met every criterion, in its third and fourth attempts.
 
 ## Release
 
-Release 1.0 is not declared, because a release must pass `make pnr` on every unit, and only `inu_mem` does. `inu_rx` and `inu_stat` are routed and meet setup and hold at both corners, but each has two DRC violations at `clk_i`, which the pin rule now in `syn/io_clock.tcl` is meant to remove (the `inu_mem` run with it has none, and `inu_rx` and `inu_stat` have not been routed with it). Their runs with that rule and the layouts of the other five units are not finished (see Known issues). Every feature of the requirements is built and tested (the traceability note lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist of the current RTL, the smoke case from flip-flops started at zero (see Known issues). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
+Release 1.0 is not declared, because a release must pass `make pnr` on every unit, and on the final RTL `inu_mem`, `inu_rx`, `inu_stat` and `inu_stg` do. `inu_mrg` is routed with no DRC violation but misses hold at BC by 8.5 ps, `inu_csr` and `inu_snr` met setup and hold after global routing and were not routed, and `inu_tnr` was stopped in placement, all in their first attempt on this RTL (see Known issues). Every feature of the requirements is built and tested (the traceability note lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist of the final RTL, the smoke case from flip-flops started at zero (see Known issues). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
 ## Known issues
 
