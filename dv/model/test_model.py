@@ -147,14 +147,20 @@ def test_stats():
     assert st["zone_count"][3] == 32 and st["zone_count"][16] == 32 and st["zone_count"][4] == 0
 
 
-def test_pairing():
+def small_model(stagger):
+    """Default build, enabled, committing 64x8 frames at the given stagger."""
     m = im.Model(3840, 12, 64)
     f = m.fields
     values = f.reset()
-    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": 1}))
+    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": stagger}))
     for addr in f.addrs_of(["WIDTH", "STAGGER"]):
         m.apb_write(addr, f.word(values, addr))
     m.apb_write(regs.ADDR["CTRL"], 3)
+    return m
+
+
+def test_pairing():
+    m = small_model(1)
 
     def line(dest, sof, value):
         for k in range(32):
@@ -177,13 +183,7 @@ def test_pairing():
 
 
 def test_pairing_kept():
-    m = im.Model(3840, 12, 64)
-    f = m.fields
-    values = f.reset()
-    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": 2}))
-    for addr in f.addrs_of(["WIDTH", "STAGGER"]):
-        m.apb_write(addr, f.word(values, addr))
-    m.apb_write(regs.ADDR["CTRL"], 3)
+    m = small_model(2)
     missing, geom_l, geom_s = (regs.ERR_BIT[k] for k in ("MISSING", "GEOM_L", "GEOM_S"))
 
     def line(dest, sof, value, beats=32):
@@ -220,13 +220,7 @@ def test_pairing_kept():
 
 
 def test_overflow():
-    m = im.Model(3840, 12, 64)
-    f = m.fields
-    values = f.reset()
-    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": 1}))
-    for addr in f.addrs_of(["WIDTH", "STAGGER"]):
-        m.apb_write(addr, f.word(values, addr))
-    m.apb_write(regs.ADDR["CTRL"], 3)
+    m = small_model(1)
     overflow = regs.ERR_BIT["OVERFLOW"]
     m.drops = {(im.SHORT, 1): {(3, 5), (5, 0)}, (im.LONG, 2): {(4, 0)}, (im.LONG, 3): {(2, 7)}}
 
@@ -266,13 +260,7 @@ def test_overflow():
 
 
 def test_enable_mid_frame():
-    m = im.Model(3840, 12, 64)
-    f = m.fields
-    values = f.reset()
-    values.update(f.expand({"WIDTH": 64, "HEIGHT": 8, "STAGGER": 2}))
-    for addr in f.addrs_of(["WIDTH", "STAGGER"]):
-        m.apb_write(addr, f.word(values, addr))
-    m.apb_write(regs.ADDR["CTRL"], 3)
+    m = small_model(2)
     missing = regs.ERR_BIT["MISSING"]
 
     def line(dest, sof, value):
