@@ -307,6 +307,7 @@ module tb_stat;
   int sweep_idx;
   int read_pct;
   int pub_read_idx;  // read placed in the publish cycle: -1 random, -2 none, else this index
+  bit back_to_back;  // next frame starts in the cycle after this one ends
 
   task automatic idle_cycle_reads();
     if (!rd_outstanding && sweep_idx >= 0) begin
@@ -391,10 +392,12 @@ module tb_stat;
         end
       end
     end
-    @(negedge clk);
-    tap_valid = 1'b0;
-    rd_req = 1'b0;
-    tap = '0;
+    if (!back_to_back) begin
+      @(negedge clk);
+      tap_valid = 1'b0;
+      rd_req = 1'b0;
+      tap = '0;
+    end
   endtask
 
   task automatic wait_reads();
@@ -416,6 +419,29 @@ module tb_stat;
 
   task automatic full_sweep();
     sweep_idx = 0;
+    wait_reads();
+  endtask
+
+  // Checked here against the given values as well as by the model.
+  task automatic read_zone(input int unsigned zone, input int unsigned count,
+                           input longint unsigned sum);
+    int n;
+    wait_reads();
+    @(negedge clk);
+    rd_req = 1'b1;
+    rd_idx = 9'(HistN + zone);
+    rd_outstanding = 1'b1;
+    @(negedge clk);
+    rd_req = 1'b0;
+    n = 0;
+    while (!rd_valid) begin
+      @(negedge clk);
+      n++;
+      if (n > MaxReadLatency) fail($sformatf("no read data for zone %0d", zone));
+    end
+    if (rd_cnt !== 24'(count) || rd_sum !== 44'(sum))
+      fail($sformatf(
+           "zone %0d: count %0d sum %0d, expected %0d %0d", zone, rd_cnt, rd_sum, count, sum));
     wait_reads();
   endtask
 
@@ -444,6 +470,7 @@ module tb_stat;
     ctx_cfg = '0;
     sweep_idx = -1;
     read_pct = 30;
+    back_to_back = 0;
     pub_read_idx = -1;
     publishes = 0;
     overruns = 0;
@@ -584,6 +611,41 @@ module tb_stat;
     random_cfg(f.ctx, f.width, f.height);
     send_frame(f);
     full_sweep();
+
+    // locked frame, then the next frame in the same bank with no idle cycle, once in each bank
+    // Zones of two pixels end the next frame's first run at its second beat, so the clear of the
+    // bank meets the last update of the discarded frame in the zone pipeline.
+    for (int k = 0; k < 2; k++) begin
+      int overruns_before;
+      int publishes_before;
+      overruns_before = overruns;
+      publishes_before = publishes;
+      lock = 1'b1;
+      for (int i = 0; i < 2; i++) begin
+        f = '{
+            width: 64,
+            height: 8,
+            cut: 8,
+            ctx: i,
+            gap_pct: 0,
+            pattern: (i == 0) ? 4 : 1,
+            lock_at_end: (i == 0) ? 1 : 0
+        };
+        random_cfg(f.ctx, f.width, f.height);
+        ctx_cfg[f.ctx].zone_w = 12'd2;
+        ctx_cfg[f.ctx].zone_h = 12'd2;
+        back_to_back = (i == 0);
+        send_frame(f);
+      end
+      back_to_back = 0;
+      if (overruns != overruns_before + 1 || publishes != publishes_before + 1)
+        fail("locked frame and its follower not one overrun and one publish");
+
+      // The discarded frame's last update went to zone 63 (zone row 3, last column), which holds
+      // lines 6 and 7 from column 30 on, so 17 greens a line, all 777 in the follower.
+      read_zone(16 * 3 + 15, 2 * 17, 777 * 2 * 17);
+      full_sweep();
+    end
 
     if (publishes < 40) fail($sformatf("only %0d publishes", publishes));
     if (overruns < 3) fail($sformatf("only %0d overruns", overruns));
