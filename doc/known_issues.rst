@@ -34,7 +34,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
-- The cover statement ``cover_clear_kill`` of ``inu_stat_zone`` (a zone update killed by the clear of its bank) is hit by no unit or top-level test, so ``make coverage`` reports 15 of 16 RTL cover statements hit.
+- The cover statement ``cover_clear_kill`` of ``inu_stat_zone`` (a zone update killed by the clear of its bank) is reached only by the ``inu_stat`` unit testbench. It needs the end of frame of a frame discarded under ``STAT_LOCK`` and the next frame's first two beats on three consecutive cycles at the statistics tap, with a ``ZONE_W`` of 2. No top-level case brings two frames that close to the merge output (see ``stats_settings_b2b`` below).
 - A short start of frame in the cycle after a long start of frame whose beat was dropped takes the dropped frame's context (interface note, Errors). Only the ``inu_rx`` unit test reaches it. The reference model does not follow it and no top-level case runs it.
 - The ``inu_csr`` unit test does not look at the settings outputs of the consumers or at the mark of the first frame after ``ENABLE``. Both are checked only through the top-level cases (``regs_b2b`` and the review cases of the settings distribution, and ``enable_clear_lead``, ``enable_clear_joined`` and ``enable_clear_ref``).
 - ``inu_tnr`` moves its select only after its blend pipeline has drained. A fault that moves it early is caught by the ``inu_tnr`` unit test but by no top-level case, because no case brings the next frame, with other compander settings, while the previous frame's tail is still in that pipeline.

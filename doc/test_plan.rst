@@ -41,7 +41,7 @@ Features and cases
      - ``out_ready_60``
      -
    * - Statistics, publish and lock
-     - ``stats_b2b``, ``stats_lock``
+     - ``stats_b2b``, ``stats_lock``, ``unit/stat`` (among others a frame that ends under ``STAT_LOCK`` followed at the tap with no idle cycle by a frame of two-pixel zones, once in each bank, so that the clear of the bank meets the last zone update of the discarded frame. It reaches the cover statement ``cover_clear_kill`` of ``inu_stat_zone``)
      - ``stat_lock_overrun``
    * - Register shadowing and contexts
      - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak)

@@ -78,14 +78,14 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | `inu_mem`, `inu_rx`, `inu_stg` and `inu_stat` met on the final RTL; `inu_mrg` routed, missing hold at BC by 8.5 ps; `inu_csr` and `inu_snr` met setup and hold after global routing and are not routed; `inu_tnr` not placed (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 33 s, run 106 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 43 s, run 1,152 s) | `make gls` |
-| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 15 of 16 RTL cover statements (see Known issues) | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 15 of 16 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, seven deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the three builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
 | CI time, six targets | aims at half an hour | 999 s on two cores, other cores loaded | `.ci/run` |
 
-The coverage figures are from one run of the whole suite with random initial state.
+The coverage figures are from one run of the whole suite with random initial state. The cover statement missed there, `cover_clear_kill` of `inu_stat_zone`, has since been reached by a new check of `unit/stat`, whose coverage build alone was run again.
 
 ### Area
 
