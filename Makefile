@@ -8,8 +8,9 @@ FLIST := rtl/inu.f
 TOP := inu_top
 JOBS ?= $(shell nproc)
 
-# Shipped builds: MAX_WIDTH IN_BITS MAX_STAGGER
-BUILDS := 3840_12_64 1280_10_8 4096_14_64
+# Default build, the two ends of the tested ranges and one build in between, each named
+# MAX_WIDTH_IN_BITS_MAX_STAGGER
+BUILDS := 3840_12_64 1280_10_8 4096_14_64 2686_13_37
 params = -GMAX_WIDTH=$(word 1,$(subst _, ,$(1))) -GIN_BITS=$(word 2,$(subst _, ,$(1))) -GMAX_STAGGER=$(word 3,$(subst _, ,$(1)))
 
 .PHONY: all lint elab test tiling coverage formal mutants synth pnr gls model clean
