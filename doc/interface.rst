@@ -16,7 +16,7 @@ Build parameters
    * - ``MAX_WIDTH``
      - 3840
      - 1280 to 4096
-     - Widest line in pixels. Sets the short FIFO, the ring pitch and every line buffer.
+     - Widest line in pixels, an even number. Sets the short FIFO, the ring pitch and every line buffer.
    * - ``IN_BITS``
      - 12
      - 10 to 14

@@ -13,11 +13,11 @@ Features and cases
    * - Feature
      - Cases
      - Cover points
-   * - Plain path through the ring, the default build and both test builds
-     - ``smoke``, ``smoke_1280_10_8``, ``smoke_4096_14_64``, ``strip_3840``
+   * - Plain path through the ring, the default build, the builds at both ends of the tested ranges and the build in between
+     - ``smoke``, ``smoke_1280_10_8``, ``smoke_4096_14_64``, ``smoke_2686_13_37``, ``strip_3840``
      -
    * - Black level and programmed 33-knot linearization per exposure, changed every frame
-     - ``pwl_knots`` (12 bits), ``pwl_knots_10`` and ``pwl_knots_14`` (10 and 14 bits, with 66-pixel lines in the first frame, so that a ring line ends in a partly used byte)
+     - ``pwl_knots`` (12 bits), ``pwl_knots_10`` and ``pwl_knots_14`` (10 and 14 bits, with 66-pixel lines in the first frame, so that a ring line ends in a partly used byte), ``limits_2686_13_37`` (13 bits)
      -
    * - DRAM layout: ring and reference addresses, packing, strobes and zero fill
      - every case through the DRAM layout checker, contents compared wherever the model follows every line
@@ -26,7 +26,7 @@ Features and cases
      - ``gls_smoke``
      - ``ghost_weight_max``, ``tnr_bypass_first``
    * - Stagger from 0 to ``MAX_STAGGER``
-     - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``max_stagger8_dense``
+     - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``max_stagger8_dense``, ``limits_2686_13_37`` (stagger 37 and 36 in the build whose ``MAX_STAGGER`` is 37)
      - ``stagger_0``, ``stagger_max``
    * - Merge: ratio, knee, clipping, ghost detection
      - ``ratio_1``, ``ratio_16``, ``clip_both``, ``ghost_rect``, ``accuracy``
@@ -77,7 +77,7 @@ Features and cases
      - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
    * - Overflow of the short FIFO and recovery
-     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped)
+     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped)
      - ``overflow_recovered``
    * - Reset under traffic and the first cycle after it
      - ``reset_mid_frame`` (plain path, stagger 8), ``reset_mid_tnr`` (temporal and spatial filters on)

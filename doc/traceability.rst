@@ -19,7 +19,7 @@ Function
      - Status
    * - Two exposures of 10 to 14 bits on one AXI4-Stream port: 32-bit TDATA with two pixels, TDEST picks the exposure, TUSER marks start of frame, TLAST end of line.
      - Interface: Ports, Input stream
-     - Every case through the stream BFM. ``smoke_1280_10_8`` (10 bits) and ``smoke_4096_14_64`` (14 bits).
+     - Every case through the stream BFM. ``smoke_1280_10_8`` (10 bits), ``smoke_2686_13_37`` (13 bits) and ``smoke_4096_14_64`` (14 bits).
      -
      - met
    * - TREADY is never deasserted outside reset.
@@ -29,7 +29,7 @@ Function
      - met
    * - Per-exposure black level and 33-knot linearization.
      - Datapath: Black level and linearization
-     - ``unit/rx`` (random black levels, clip levels and knots against the testbench's own calculation, with backpressure). ``pwl_knots``, ``pwl_knots_10`` and ``pwl_knots_14`` program black levels and knots of both exposures in every frame at 12, 10 and 14 bits. ``regs_b2b`` changes both black levels at the top.
+     - ``unit/rx`` (random black levels, clip levels and knots against the testbench's own calculation, with backpressure). ``pwl_knots``, ``pwl_knots_10`` and ``pwl_knots_14`` program black levels and knots of both exposures in every frame at 12, 10 and 14 bits, and ``limits_2686_13_37`` programs them once at 13 bits. ``regs_b2b`` changes both black levels at the top.
      -
      - met
    * - Short, long and missing lines and frames are detected, counted and flagged, and the block recovers at the next start of frame.
@@ -39,7 +39,7 @@ Function
      - met
    * - Overflow is flagged, and the block recovers.
      - Interface: Input stream, Errors
-     - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``overflow_tnr_line``, ``overflow_dense_tnr`` (drops learned from a first run and bounded, then every output beat, DRAM byte and counter against the model), cover point ``overflow_recovered``.
+     - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``sfifo_full_2686_13_37``, ``overflow_tnr_line``, ``overflow_dense_tnr`` (drops learned from a first run and bounded, then every output beat, DRAM byte and counter against the model), cover point ``overflow_recovered``.
      -
      - met
    * - The long exposure leads by 0 to ``MAX_STAGGER`` lines, set per frame. Its lines are packed at sensor width into a DRAM ring and read back in step with the matching short line.
@@ -147,9 +147,9 @@ Builds
      - met
    * - Tests cover ``MAX_WIDTH`` 1280 to 4096, ``IN_BITS`` 10 to 14 and ``MAX_STAGGER`` 8 to 64.
      - Interface: Build parameters
-     - Builds (1280, 10, 8) and (4096, 14, 64) in ``make lint`` and ``make elab``. ``smoke_1280_10_8``, ``max_stagger8_dense``, ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``smoke_4096_14_64``, ``unit/stg/stg_w1280``, ``unit/stg/stg_w4096``.
+     - Builds (1280, 10, 8), (4096, 14, 64) and, in between, (2686, 13, 37) in ``make lint``, ``make elab`` and ``unit/ram_tiling``. ``smoke_1280_10_8``, ``max_stagger8_dense``, ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``smoke_4096_14_64``, ``smoke_2686_13_37``, ``limits_2686_13_37``, ``sfifo_full_2686_13_37``, ``unit/stg/stg_w1280``, ``unit/stg/stg_w4096``.
      -
-     - met at the ends of each range
+     - met at the ends of each range and at one build in between
 
 Targets
 -------
@@ -233,7 +233,7 @@ Verification
      - met
    * - Corner cases: stagger 0 and 64.
      - Interface: Input stream
-     - ``stagger_0``, ``stagger_64``, ``cut_3840``, ``max_stagger8_dense``, cover points ``stagger_0`` and ``stagger_max``.
+     - ``stagger_0``, ``stagger_64``, ``cut_3840``, ``max_stagger8_dense``, ``limits_2686_13_37``, cover points ``stagger_0`` and ``stagger_max``.
      -
      - met
    * - Corner case: both exposures clipped.

@@ -102,6 +102,12 @@ Builds and runs
 
 ``make test`` builds the top once for every set of build parameters that a case names, and every case with those parameters runs on that build. Every unit testbench found in ``dv/unit`` (a ``tb_*.sv`` file with its file list) is built and run as well, and a new case or testbench is picked up without a change to the scripts. All builds have assertions on and Verilator line and user coverage, so the same run gives the verdicts and the coverage data that ``make coverage`` reports on.
 
+The cases name four builds: the default, the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37). We took the least round values in between that the interface note allows. ``MAX_WIDTH`` need only be even, and 2,686 pixels make 1,343 beats a line, so the short FIFO and the line buffers get depths that are not powers of two, and a full-width ring line at 13 bits ends in a partly used byte of a burst that holds one beat of the line. Three cases run on that build:
+
+- ``smoke_2686_13_37``: both filters on, a 66-pixel and a full-width frame pair on a log gradient that clips the long exposure.
+- ``limits_2686_13_37``: programmed black levels and knots at 13 bits, ratio 10.9, ghost detection, both filters, two full-width frames of 8 lines with the second filtered at ``DX`` 64 and ``DY`` -2 and its statistics read back, then two 66 x 40 frames at stagger 37 (``MAX_STAGGER``) and 36, the second filtered.
+- ``sfifo_full_2686_13_37``: an output stall that fills the short FIFO to ``MAX_WIDTH`` - 1 and overflows it, on 254-pixel lines at stagger 37, then good frames (``SFIFO_PEAK`` read back at 2,685).
+
 The runner keeps as many jobs going as the process has cores, and each build compiles on one core. The builds of the top go first because they take longest, and the cases of a build start when it is done. The unit testbenches run for seconds, so their C++ is compiled without optimization, and their loops are unrolled only up to 16 iterations, because Verilator's unroller otherwise spends two minutes on the loops of the ``tb_inu_stg`` memory model. Where ccache is installed, every build goes through it with its cache in ``build/ccache``. The Verilator runtime and the precompiled headers are then compiled once, and the mutant copies reuse them.
 
 Every command of the runner starts in a process group of its own. A build or run past its time-out is ended with its whole group, so the compilers and simulators below it do not outlive it. When the runner itself is interrupted or terminated, it ends every group that it started. The mutant runner starts each test run the same way and sends it SIGTERM before SIGKILL, so the runner below can end its own groups first.

@@ -43,10 +43,10 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` (with and without assertions) and slang on the default build and the two test builds, and again on each with the RAM wrappers mapped to the ASAP7 macro models |
-| `make elab` | Yosys elaboration of the three builds, with behavioural RAMs and with the ASAP7 macros as black boxes, fails on latches, loops, undriven or multiply driven nets |
+| `make lint` | Verilator `-Wall` (with and without assertions) and slang on the default build and the three test builds, and again on each with the RAM wrappers mapped to the ASAP7 macro models |
+| `make elab` | Yosys elaboration of the four builds, with behavioural RAMs and with the ASAP7 macros as black boxes, fails on latches, loops, undriven or multiply driven nets |
 | `make test` | unit testbenches (the macro tiling testbench among them), model self-test and every top-level case of `dv/tests/cases` against the reference model, built with assertions and line coverage |
-| `make tiling` | the macro tilings of every RAM shape of the three builds on the ASAP7 macro models, against directed patterns and random traffic |
+| `make tiling` | the macro tilings of every RAM shape of the four builds on the ASAP7 macro models, against directed patterns and random traffic |
 | `make coverage` | line and branch figures and cover points from the last `make test` of the same tree (runs the tests if there is none) |
 | `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue, all unbounded, with their cover tasks and Verilator runs of the same properties (formal verification note) |
 | `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (note Mutants) |
@@ -55,9 +55,9 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 | `make pnr` | the OpenROAD flow to a routed layout, unit by unit (`UNIT=inu_stat`, or all eight without `UNIT`), with the timing of both corners and the layout report, outside CI |
 | `make gls` | reset from unknown state, then the `gls_smoke` case against the reference model, on the `make synth` netlist in Icarus, outside CI |
 
-Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run (1280, 10, 8) and (4096, 14, 64).
+Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 17 minutes on two cores (999 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone, while two layouts loaded the machine): lint 12 s, elab 27 s, test 464 s, coverage 4 s, formal 51 s, mutants 441 s, and it ended with `154 passed, 0 failed`. It has not been timed on an idle machine.
+`.ci/run` took 17 minutes on two cores (999 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone, while two layouts loaded the machine): lint 12 s, elab 27 s, test 464 s, coverage 4 s, formal 51 s, mutants 441 s, and it ended with `154 passed, 0 failed`. It has not been timed on an idle machine. That run came before the build in between, which adds one build of the top (157 s with coverage on one core of a loaded machine), three cases of about 18 s in all, and one build each to `make lint` (8 s) and `make elab` (13 s). `.ci/run` has not been timed with it.
 
 ## Measured results
 
@@ -82,7 +82,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, seven deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
-| Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the three builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
+| Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the four builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
 | CI time, six targets | aims at half an hour | 999 s on two cores, other cores loaded | `.ci/run` |
 
 The coverage figures are from one run of the whole suite with random initial state.
