@@ -224,7 +224,7 @@ Every unit is laid out as its own top, with 880 ps of each cycle given to the lo
    * - ``inu_csr``
      - ``stat_publish_i``
      - ``stat_rd_req_o``
-     - A window read in the cycle of the first publication already finds the bank.
+     - A window read whose setup phase is in the cycle of the first publication already finds the bank.
    * - ``inu_csr``
      - ``stat_bank_valid_i``
      - ``stat_rd_req_o``
@@ -261,6 +261,11 @@ A freed slot is marked in a table and the free pointer passes marked slots in or
 Freeing a bad or released line with its writes in flight is safe because the slot is taken again only after every write of its previous line has been answered. The writer holds only a few lines that wait for write responses, because its 16 write tags, 4 buffered bursts and 4 lines in the packer bound them to a few dozen, against 128 slots. Ring writes share one ID, so a new line's writes are performed after the old ones. The bad bits name a slot by its index and the write-response pointer is compared modulo 256, and both rely on the same bound.
 
 The join pops a short beat only when the long beat for it is at the head of the read FIFO, or when the long line is known absent (not written and the long frame closed, a bad slot, or an unpaired frame). Line and frame structure at the join come from the start-of-line and start-of-frame markers in the short FIFO. A line that ends early is padded with its last beat. The last beat of a line is held until the next marker shows whether it ends the frame, unless it is line ``HEIGHT`` - 1. At the end of a frame the join releases the long entry and its unread slots.
+
+Reference buffers
+-----------------
+
+``inu_tnr`` keeps a record of each reference buffer: the settings it was written with, the number of rows whose write responses have returned, and its failed rows. A frame with ``TNR_EN`` set decides at its start at the temporal filter whether it bypasses and which buffer it writes. The record of that buffer, and with it the count of answered rows, starts again at that moment, before any read of the following frame can look at it. The frame's reference reads start only then, once the bypass is known, so no read has to be cancelled because the frame before turned out bad. A read of row r is issued only when the count has passed r or the writing frame's last write response has returned.
 
 Storage budget
 --------------

@@ -164,7 +164,7 @@ A context is held for the frame period P (from one long start of frame to the ne
 
 Here S is the frame's stagger, L the period of one long and one short line, R the memory latency (450 cycles at 1 µs) and T the number of cycles in which ``m_axis_tready_i`` is low between the frame's long start of frame and its end of frame at the output. The 50 cycles are a reserve for the latency that the units add at each frame start, which may grow by a few cycles in a unit. Because S + 2 is less than ``HEIGHT``, (S + 2)·L is at most P - L, and without stalls or reserve the budget holds at every period of at least 3·R - L, which is below 1,300 cycles for every legal line. That is where the minimum period of the Input stream section comes from. Full-size frames are thousands of times longer, and only small test frames need vertical blanking to meet it.
 
-At that minimum period of 1,300 cycles and 1 µs, a frame may see output stalls of at most T = 1,200 - (S + 2)·L cycles in all, for example 450 cycles for 64 x 8 frames at stagger 3 with 150-cycle lines. Where the stagger fills the frame, nothing is left, and the output must not stall while all three contexts are in use. When the stalls keep frame f's end of frame at the output past the long start of frame of frame f + 3, that start of frame finds every context held and the long frame f + 3 is discarded. Its short start of frame then either finds a context freed in the meantime, and the frame is joined with the long exposure absent, or is discarded as well. Each start of frame that is refused counts once in ``ERR_CNT[3]`` (``MISSING``).
+At that minimum period of 1,300 cycles and 1 µs, a frame may see output stalls of at most T = 1,200 - (S + 2)·L cycles in all, for example 450 cycles for 64 x 8 frames at stagger 3 with 150-cycle lines. In general the budget needs P >= ((S + 2)·L + T + 1,400) / 2 at 1 µs, so a frame whose (S + 2)·L is above 1,200 cycles, which lines shorter than 100 cycles allow, needs a period above the minimum even without stalls. When the stalls keep frame f's end of frame at the output past the long start of frame of frame f + 3, that start of frame finds every context held and the long frame f + 3 is discarded. Its short start of frame then either finds a context freed in the meantime, and the frame is joined with the long exposure absent, or is discarded as well. Each start of frame that is refused counts once in ``ERR_CNT[3]`` (``MISSING``).
 
 ``CTRL.ENABLE`` is looked at only at a start of frame. A start of frame that arrives while it is clear ends the frame in progress of its exposure, as any start of frame does, and is then discarded with the rest of its frame. Clearing ``ENABLE`` never cuts a frame whose start of frame was taken: its beats are still taken to the end of the frame, and it is joined, filtered and sent, writes every reference row and frees its context as usual. A long frame whose short start of frame arrives while ``ENABLE`` is clear has no partner and is released at S + 3 lines with ``MISSING``. The first frame that takes a context after ``ENABLE`` is set bypasses the temporal filter (see the datapath note).
 
@@ -475,7 +475,7 @@ Statistics window
 
 ``HIST`` and ``ZONE_AVG`` read the published bank. A histogram read completes with one wait state, or with up to seven in the six cycles after a publish, while the published frame's last updates land. A zone average read divides the zone's sum by its count when it is read, and ``pready_o`` stays low for up to 48 cycles while it does. Before any bank is published both windows read 0. The statistics count only beats from a start of frame to its end of frame.
 
-A frame's statistics are published in the cycle its end of frame leaves the merge, together with its error flag in ``STATUS.STAT_ERR``, and ``IRQ_STATUS.STAT_READY`` is set. If ``CTRL.STAT_LOCK`` is set at that moment, the frame's statistics are discarded, the published bank stays as it is, ``IRQ_STATUS.STAT_OVERRUN`` is set and ``ERR_CNT[6]`` counts. An APB read samples the published bank in the first cycle of its access phase, so a read in the publish cycle returns the bank published before.
+A frame's statistics are published in the cycle its end of frame leaves the merge, together with its error flag in ``STATUS.STAT_ERR``, and ``IRQ_STATUS.STAT_READY`` is set. If ``CTRL.STAT_LOCK`` is set at that moment, the frame's statistics are discarded, the published bank stays as it is, ``IRQ_STATUS.STAT_OVERRUN`` is set and ``ERR_CNT[6]`` counts. An APB read takes the published bank as it stands at the end of its setup phase, so a read whose setup phase falls in the publish cycle returns the new bank, and one whose access phase does returns the bank published before.
 
 Interrupts
 ----------
@@ -585,7 +585,13 @@ Requests that meet
    * - Histogram bin hit on consecutive cycles
      - Both updates count. The second sees the first.
    * - APB read of the statistics window in the publish cycle
-     - Returns the bank published before.
+     - A read whose setup phase is in the publish cycle returns the new bank. A read whose access phase is in it returns the bank published before.
+   * - ``CTRL.STAT_LOCK`` write in the publish cycle
+     - The publish sees the old value. A write of ``CTRL`` takes effect in the cycle after its access phase.
+   * - ``CTRL.ENABLE`` write and a start of frame
+     - A start of frame taken in the access-phase cycle of the write, or earlier, sees the old value, and one taken in a later cycle sees the new value.
+   * - Register read in the cycle its value changes (``STATUS``, ``IRQ_STATUS``, ``FRAME_STATUS``, ``SFIFO_PEAK``, ``ERR_CNT``)
+     - A read returns the register as it stands in the first cycle of its access phase, so a change in the setup phase is seen and a change in the access phase is not. For an access that the block takes late after reset, the register is read one cycle later.
    * - Pending register write in the cycle of a commit
      - Lands after the copy, in the next commit.
    * - ``IRQ_STATUS`` clear in the cycle of a set
@@ -598,6 +604,16 @@ Requests that meet
      - Refused. A pending ``APPLY`` is not taken.
    * - Error event for a context in the cycle it is allocated
      - Lost. No unit can name a context before its allocation cycle has ended.
+   * - Context freed in the cycle of an allocation
+     - Refused when no other context is free, because a context is free from the cycle after its last hold is released. A start of frame is allocated in the cycle after its beat is taken, so one taken in the same cycle as the end-of-frame beat that releases a context's last hold finds that context free.
+   * - Error event for a context in the cycle it is freed
+     - Recorded. It counts in ``ERR_CNT`` and sets its ``IRQ_STATUS`` bit, but it is not on the frame's end-of-frame beat or in ``FRAME_STATUS``.
+   * - One error class recorded by two frames in the same cycle
+     - Counted twice, once for each frame.
+   * - Reference write error against the end-of-frame beat of the writing frame
+     - The order is free. The beat's frame error bit shows the error only if it was recorded before the beat left, and the counters and ``IRQ_STATUS`` show it in either case.
+   * - Reference write error against the next frame's start at the temporal filter
+     - The next frame bypasses the filter if the error has reached the filter by then, and otherwise treats the failed rows like failed reads. The ports do not show that start, so firmware cannot rely on either outcome.
 
 Reset
 -----
@@ -611,7 +627,7 @@ DRAM layout
 
 The ring holds 128 line slots at ``RING_BASE``. Every slot has the same pitch, P_ring = ceil(``MAX_WIDTH`` · ``IN_BITS`` / 2048) bursts of 256 bytes, whatever ``WIDTH`` is, so a change of ``WIDTH`` never moves a slot. Slot s starts at ``RING_BASE`` + 256 · P_ring · s.
 
-Reference buffers A and B each hold ``HEIGHT`` rows of P_ref = ceil(``WIDTH`` · 12 / 2048) bursts. Row r starts at base + 256 · P_ref · r. A filtered frame writes one reference row for each output line, so a frame cut short writes only the rows of the lines it has, and the rows past them keep what an earlier frame wrote.
+Reference buffers A and B each hold ``HEIGHT`` rows of P_ref = ceil(``WIDTH`` · 12 / 2048) bursts. Row r starts at base + 256 · P_ref · r. A filtered frame writes one reference row for each output line, so a frame cut short writes only the rows of the lines it has, and the rows past them keep what an earlier frame wrote. A frame issues its first reference read only after its start of frame at the temporal filter, where its bypass is decided, so a bypassed frame reads nothing. The ring and the two reference buffers must not overlap. Overlapping regions fall under the rule for fields outside their range.
 
 A line is packed from its first pixel, ``IN_BITS`` (ring) or 12 (reference) bits a pixel, the first pixel in the lowest bits of the lowest byte. Bit k of the line is bit (k mod 128) of beat floor(k / 128) of the line. The line's last burst is written in full, and bytes past the line's last bit have their write strobes low. Bits of a partly used byte past the last pixel are written as 0.
 
