@@ -18,8 +18,8 @@ The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` an
 - ``inu_csr`` (attempt 1) repaired hold with 93 buffers and met setup and hold after global routing (+9.6 ps setup at WC, +16.8 ps hold), and was stopped at the start of detailed routing for memory, because the detailed routing of ``inu_mrg`` and ``inu_stg`` took about 10 GB each on a machine of 24 GB. Its setup margin is the smallest of the units.
 - ``inu_snr`` (attempt 1) repaired hold with 2,171 buffers and met setup and hold after global routing (+242.8 ps setup at WC), and ran to global routing only. ``inu_tnr`` (attempt 1) was stopped in global placement for memory.
 - ``inu_snr`` (85,092 cells) and ``inu_tnr`` (79,827 cells) are the largest units, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage. On a shared machine of 24 GB, detailed routing of a unit took 5 to 10 GB and about an hour for 15,000 cells, so neither was routed beside the other layouts.
-- The gate-level smoke case passes only from a known start (flip-flops at zero). From an unknown start, output beat 4 of the first frame had unknown pixel bits on the earlier netlist, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The unknown start is covered only by the reset check of the whole netlist, which passes.
-- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the 313,000-cell netlist.
+- The gate-level smoke case passes only from a known start (flip-flops at zero). On an earlier netlist, output beat 4 of the first frame had unknown pixel bits from an unknown start, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The smoke case from an unknown start was not run on the final netlist, so that start is covered only by the reset check of the whole netlist, which passes.
+- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The final netlist has 304,469 cells.
 
 Area
 ----
@@ -40,7 +40,6 @@ Weaknesses
 - ``inu_tnr`` moves its select only after its blend pipeline has drained. A fault that moves it early is caught by the ``inu_tnr`` unit test but by no top-level case, because no case brings the next frame, with other compander settings, while the previous frame's tail is still in that pipeline.
 - The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx`` and asserted for every slot in ``inu_stg_queue`` in every simulation (formal verification note, Helper invariants of ``inu_stg_queue``), but not proved, so traffic that no test drives could still break them. Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
 - While a ring burst waits for its write data, ``inu_mem`` issues no new read. A memory too slow for the input rate can therefore hold reads back for as long as it stays slow. Reads then wait, and the short FIFO absorbs the delay.
-
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.
 - A ring line is read only after the whole long line has its write responses. With long and short beats interleaved beat by beat at stagger 0 and 3840, the short FIFO would have to hold a whole short line plus the round trip, and a cut frame's flush on top of that can overflow it. Sensors send lines whole, and no case interleaves beats at that width.
 - A reference write error that reaches the block after the next frame's first beat gives unfiltered rows in that frame instead of a bypass. The error is still counted and flagged.
@@ -50,16 +49,16 @@ Weaknesses
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (model check note, What the models leave out).
 - The DRAM layout checker matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in the ``inu_csr`` unit testbench, because the short FIFO level is not visible at the ports. Arbitration by least slack has no simulation check, because the ports show only the granted request, and only the ``inu_mem`` proof covers it.
-- ``stats_settings_b2b`` cannot show at the ports whether the next frame's first beat reaches the statistics tap within six cycles of the previous end of frame, the window of review case U5. On the RTL before the settings change the closest frames leave the output 44 cycles apart, and a frame with a long exposure follows at least 350 cycles after the frame before, which is close to one ring read latency of the case.
+- ``stats_settings_b2b`` cannot show at the ports whether the next frame's first beat reaches the statistics tap within six cycles of the previous end of frame, the window of review case U5. On the RTL before the settings change the closest frames leave the output 44 cycles apart, and a frame with a long exposure follows at least 350 cycles after the frame before, which is close to one ring read latency of the case. These figures were not measured on the current RTL (design review, Review of the settings distribution, U5).
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
-- Two rules that the model checks decide are written only in the model check note: reference reads start at the frame's start of frame at the temporal filter, and a buffer's write-response count restarts at the start of the frame that writes it.
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. Dense 64-pixel cases with the temporal filter on and the memory at 90% on the default and the (1280, 10, 8) builds gave no overflow with frames at least 2,000 cycles apart, and lost a frame to ``MISSING`` at the 1,300-cycle minimum period (see the context hold time below). ``overflow_dense_tnr`` reconstructs the outcome by holding the memory at 10% for one frame: the rest of that long frame is dropped from line 3, and the block follows the Errors section exactly there (output, DRAM and counters). A long exposure absent from the middle of a line has not been seen again, and the original case stays unexplained.
 - The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified.
 - The model writes every long line of a short frame that ended early to the ring. The interface note (Errors, Overflow) discards the lines that arrive after the join has finished the short frame, which no case reaches, because in every overflow case the long frame ends first.
-- The spatial filter's weight table is ready 51 cycles after a frame's first beat is taken and first read 74 cycles after it at the smallest ``WIDTH`` of 64. Nothing stops firmware from programming a ``WIDTH`` below 42, and the first windows of such a frame would read a partly built table. Only the assertion ``table_ready_at_use`` of ``inu_snr_wgt`` would show it, and no test runs such a width.
+- The spatial filter's weight table is ready 51 cycles after a frame's first beat is taken and first read 74 cycles after it at the smallest ``WIDTH`` of 64. Nothing stops firmware from programming a ``WIDTH`` below 42, and the first windows of such a frame would read a partly built table. Only the assertion ``table_ready_at_use`` of ``inu_snr_wgt`` would show it, and no test runs such a width. Any ``WIDTH`` below 64 is already outside the range of the register map, and no test checks the promise of the interface note for fields outside their range (never a hang, a lost beat or a broken frame structure).
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
-- The context budget of the interface note (Configuration and shadowing) is an upper bound. In ``ctx_stall_limit`` (64 x 8 frames, stagger 3, 150-cycle lines, 1,300-cycle period) the stated limit is 450 cycles, while a frame was held about 2,630 cycles without a stall and 2,700 with it, against 3,900. ``ctx_stall_past`` stalls the output for 2,600 cycles, which is long enough that the loss of a frame follows from the interface rules alone, because the end of frame cannot leave before the ring read of the frame's last long line. That stall is longer than the 512 cycles of the Input stream section, which the short FIFO takes at 64-pixel lines without overflow. Stalls between the two may or may not lose a frame, depending on latency, and no case runs them. The model follows the lost frame only because the case names it (``no_context``).
+- The context budget of the interface note (Configuration and shadowing) is an upper bound, and output stalls between its limit and the stall of ``ctx_stall_past`` may or may not lose a frame, depending on latency. No case runs them (verification note, Context budget cases).
 - A start of frame that arrives while ``ENABLE`` is clear in the middle of a frame of its exposure is not run. The interface note makes it end that frame.
 - ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.
+- Test fault 1 of the ring message model (a skipped bad line 0, then a frame cut while line 1 is half read) has no test of its own. ``cut_half_read`` of the ``inu_stg`` unit testbench cuts a frame while a line is half read, but skips no bad line before it (model check note, Counterexamples).

@@ -120,7 +120,7 @@ Test faults, applied to copies: no read gating (fault 1, caught as a stale read 
 Points the models decide
 ------------------------
 
-The models had to decide the points below. The interface note states the ones seen at the ports (Input stream, Requests that meet), and the architecture note the ring reader's (Stagger ring). The start of the reference reads at the temporal filter and the restart of a buffer's write-response count are stated only here.
+The models had to decide the points below. The interface note states the ones seen at the ports (Input stream, Requests that meet, DRAM layout), and the architecture note those of the ring reader (Stagger ring) and of the reference buffers (Reference buffers).
 
 - A line whose read is partly issued when its frame ends at the join (a frame cut short) is not freed at once. No further burst of it is issued, and the slot is freed when the last burst already requested has returned. Freeing it at once lets the ring write a new line into the slot while the old read is still in flight (test fault 1 of the ring model).
 - A slot of a released line can be freed while its writes are still in flight. This is safe because ring writes share one ID, so the new line's writes are performed after the old ones and the reader waits for the new line's responses. The writer must take no further beat of a line once its frame is released. The bursts that it has already buffered are still written, which is safe for the same reason, and the pipeline model writes them.
@@ -157,7 +157,7 @@ The ring reader pipeline found two faults in the RTL. The reader took a line as 
 
 The second fault lost a release. The queue kept one release range per context and walked it one slot a cycle, the walks of several contexts going lowest context first. A long frame released without a partner frees its context at once, so the context could be taken by a new long frame and released again while its first walk still waited, and the new range overwrote the rest of the first. Those slots were never freed and the ring stayed full until reset. With the restriction on context reuse removed, the model reached the queue's assertion against it in four cycles. The queue now marks the first slot of each released range in the slot table, where no later release can overwrite it, and the model passes without the restriction. The ``release_reuse`` case of the ``inu_stg`` unit testbench releases a 120-line long frame on context 0 and then three one-line long frames without a partner, on contexts 1, 2 and 1, within about 80 cycles, while context 0 goes to a short frame without a long one. On the old RTL the queue's assertion ``release_not_stacked`` fires, and with that assertion removed 13 slots are never freed. It passes on the current RTL.
 
-The message models with the rules above found no error. Their test faults give two cases that the tests should cover:
+The message models with the rules above found no error. Their test faults give two cases for the tests:
 
-- Ring, fault 1. A frame has a bad line 0 and a good line 1. The reader skips line 0 and issues the first read burst of line 1. The next long frame takes the freed slot of line 0. The short frame is cut after line 0, so the join ends the frame while line 1 is half read. If the slot of line 1 is freed at once, the next long line is written into it while its read is still in flight.
-- Reference, fault 1. A bypassed frame writes both rows of buffer A, and the next frame reads row 0 of A before the write response of row 0 has come back. The memory performs the read first and returns the data of the frame before.
+- Ring, fault 1. A frame has a bad line 0 and a good line 1. The reader skips line 0 and issues the first read burst of line 1. The next long frame takes the freed slot of line 0. The short frame is cut after line 0, so the join ends the frame while line 1 is half read. If the slot of line 1 is freed at once, the next long line is written into it while its read is still in flight. No test runs this case as it stands. The nearest is ``cut_half_read`` of the ``inu_stg`` unit testbench, which cuts a frame while a line is half read and holds that read while two unpaired long frames wrap the ring, but skips no bad line 0, so the gap is listed in the known issues.
+- Reference, fault 1. A bypassed frame writes both rows of buffer A, and the next frame reads row 0 of A before the write response of row 0 has come back. The memory performs the read first and returns the data of the frame before. ``tnr_static`` (DY = 0 on 64x8 frames, the first frame bypassed, write responses 450 cycles late) and the ``r1`` section of the ``inu_tnr`` unit test cover it.

@@ -207,7 +207,7 @@ Row 16 (``s0_valid_q`` reset to 1 in inu_snr) is waived. After reset the mutant 
 Run
 ---
 
-``make mutants`` ran all 30 rows in 606 s on two cores, as part of ``.ci/run`` under ``taskset -c 0,1`` on a machine whose other cores were busy, and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. The eqy proofs and the builds of the copies take most of that time.
+``make mutants`` ran all 30 rows as part of ``.ci/run`` on two cores and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. The README gives the time of this step in the last ``.ci/run``, most of which goes to the eqy proofs and the builds of the copies.
 
 Row 8 was proved equivalent in earlier runs, because ``read_once_q`` then fed only the ``line_read_once`` assertion. The reader assertions of the ring-queue contract now read it too, and ``unit/stg`` kills the mutant with ``return_of_line_in_read``, so its verdict and eqy file were removed. The full run above has that verdict. Note that row 8 changes a register of the simulation-only code of ``inu_stg_queue``, which synthesis never sees, so its kill shows that the assertions read that register, not that the testbench catches a fault of the design.
 

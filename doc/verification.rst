@@ -57,7 +57,7 @@ A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the s
 
 A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``during`` action runs before the short line of the frame that its ``line`` names, so a statistics check there reads the bank of the frame before while this frame is still arriving. With ``apply_after_long`` set to n, the frame's settings and ``APPLY`` are written after long line n of the frame before, which must come ahead of that frame's short start of frame. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
-A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. ``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
+``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so.
 
 The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
 
@@ -87,6 +87,13 @@ Where a buffer first fills depends on timing that the model does not have, so th
 A wrong drop fails the second run. We gave second runs wrong drops by hand, on copies of their run folders: ``stall_overflow`` with its frame ended one line early, one line late, or padded from one beat early, ``overflow_tnr_line`` with its frame ended after the padded line or with no drop at all, ``stall_mem_overflow`` with one long line fewer dropped, and ``overflow_dense_tnr`` with one long line more dropped or only a tail dropped. Each failed at the first differing output beat or ring byte, and the learned drops passed. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.
 
 The testbench writes every output beat to ``out.txt`` as ``cycle data user last`` for the target measurements.
+
+Context budget cases
+--------------------
+
+The context budget of the interface note (Configuration and shadowing) is an upper bound. In ``ctx_stall_limit`` (64 x 8 frames, stagger 3, 150-cycle lines, 1,300-cycle period) the stated stall limit is 450 cycles, while a frame was held about 2,630 cycles without a stall and 2,700 with it, against the 3,900 that three periods give.
+
+``ctx_stall_past`` stalls the output for 2,600 cycles. That is long enough for the loss of a frame to follow from the interface rules alone, because the end of frame cannot leave before the ring read of the frame's last long line. The stall is longer than the 512 cycles of the Input stream section, which the short FIFO takes at 64-pixel lines without overflow. The model follows the lost frame only because the case names it (``no_context``). Stalls between the two cases may or may not lose a frame, depending on latency, and no case runs them.
 
 Target measurements
 -------------------
@@ -145,6 +152,6 @@ Gate-level check
 
 The case has two 64 x 8 frames at stagger 2 with the temporal and spatial filters on and ghost detection set, on a log gradient with a moving rectangle. The first frame bypasses the temporal filter and writes the reference, the second reads it back, so every unit and all four memory streams are in the path. The statistics of the second frame are read back and compared. The memory answers in 100 cycles, and the final counter check waits 400 cycles instead of 2,000, so the case takes about 4,700 cycles. ``make test`` runs the same case on the RTL in the top-level testbench.
 
-In the smoke run every flip-flop starts at zero, and every macro word, like the output of an idle macro, holds random data (``INU_SIM_RANDOM``). The flip-flops get their start value from a copy of the cell models in the build folder, with an initial statement added to each sequential primitive, and the run fails unless every one of them got it. Zero is one of the states that silicon can start in, and the RTL runs start every flip-flop at a random value instead. With an unknown start the first merged frame leaves the netlist with unknown pixels. In ``inu_mrg_window`` the row above a top row comes from the line buffer's read word or the tail register, which hold nothing yet, and a multiplexer selects the beat's own metric instead. The RTL gives a known sum, but the synthesized gates of the sum pass some unknown bits on. From an unknown start only the control outputs are checked, by the reset check.
+In the smoke run every flip-flop starts at zero, and every macro word, like the output of an idle macro, holds random data (``INU_SIM_RANDOM``). The flip-flops get their start value from a copy of the cell models in the build folder, with an initial statement added to each sequential primitive, and the run fails unless every one of them got it. Zero is one of the states that silicon can start in, and the RTL runs start every flip-flop at a random value instead. From an unknown start, the first merged frame left the netlist of the RTL before the settings change with unknown pixels. In ``inu_mrg_window`` the row above a top row comes from the line buffer's read word or the tail register, which hold nothing yet, and a multiplexer selects the beat's own metric instead. The RTL gives a known sum, but the synthesized gates of the sum passed some unknown bits on. The smoke case from an unknown start was not run on the final netlist, so from an unknown start only the control outputs are checked, by the reset check.
 
 The top-level testbench needs Verilator (a DPI-C exit, unpacked structs, associative arrays, concurrent assertions), and Verilator's front end did not finish the netlist, so the gate-level run has a smaller testbench of its own that Icarus accepts. It takes only the commands of a case without resets, injected errors or bandwidth limits (``I``, ``B``, ``W``, ``R``, ``P``, ``S`` and the ``M`` latencies) and frames of mode ``exact`` or ``struct``. Any other line fails the run before the first clock. Its memory model answers with a fixed latency, keeps every ready high and returns read bursts in order, one beat a cycle. It checks the burst format, that no burst is read before its write response, and that each ring burst is read once per write, but it has no random stalls, interleaving or errors. Inputs change at the falling edge and outputs are sampled a quarter period before the rising edge, so the zero-delay netlist never races with the testbench. A poll gives up after 10,000 cycles.
