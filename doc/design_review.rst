@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through the plan. A second review of the plan added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the plan alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution, and its findings are still open. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
+The plan was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through the plan. A second review of the plan added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the plan alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
 
 First review
 ------------

@@ -56,7 +56,7 @@ Function
      - Architecture: Storage budget
      - None. The spatial filter rows hold 12-bit compander codes, the short FIFO holds the sensor's raw codes and the ghost rows an 8-bit metric.
      -
-     - not covered by a test, a design property
+     - met by design (storage widths in ``make synth``), no test
    * - AXI4 master with 128-bit data and 40-bit addresses for four streams, INCR bursts of 16 beats, 256-byte aligned, never across 4 KB.
      - Interface: Ports, DRAM layout
      - The memory model checks the format of every burst in every case. ``unit/mem``. ``make formal`` (``inu_mem``: handshakes hold, W follows AW, routing by ID, unbounded).
@@ -126,7 +126,7 @@ Function
      - Architecture
      - ``make synth`` (slow corner, before placement). ``make pnr`` for the layout.
      - +453.2 ps setup slack after synthesis, data pins only (``make synth``)
-     - missed, because only ``inu_mem`` meets every layout criterion
+     - met after synthesis. The status after layout is that of the layout row under Sign-off (README: Layout)
 
 Builds
 ------
@@ -216,6 +216,16 @@ Verification
      - ``reset_mid_frame``, ``reset_mid_tnr`` (reads outstanding at the reset, an APB write and a start of frame in the first cycle after it, every register read back), the port checks of ``tb_top`` in reset, ``unit/csr``, ``unit/mem``, ``unit/stg``, cover points ``reset_mid_frame`` and ``reset_reads_outstanding``.
      -
      - met
+   * - Self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on.
+     - Verification: Builds and runs, Target measurements
+     - ``make test``. Every case names its seed. ``out_ready_60`` and the output stalls of other cases hold the output back, ``ring_rerr``, ``ring_werr``, ``ref_rerr`` and ``ref_werr`` inject errors, and ``reset_mid_frame`` and ``reset_mid_tnr`` reset under traffic. Top-level runs start from a random state (``--x-initial unique``, ``+verilator+rand+reset+2``), and every build has assertions on.
+     -
+     - met. The unit testbenches are not built for a random start
+   * - Test inputs that the project writes itself in ``tests/cases``, files taken from elsewhere in ``tests/fixtures``.
+     - Verification: Environment
+     - ``dv/tests/cases`` holds every case. No test input is taken from elsewhere, so there is no ``dv/tests/fixtures``.
+     -
+     - met
    * - Exactly one output per input pixel, in raster order.
      - Interface: Output stream
      - The scoreboard compares every beat of every case and fails on an extra beat.
@@ -271,7 +281,7 @@ Sign-off
      - Status
    * - Lint with Verilator ``-Wall`` and slang on each build, every waiver with a reason.
      - README: Build and test
-     - ``make lint``, on each build with behavioural RAMs and again with the RAM wrappers mapped to ASAP7 macros. The three waivers of ``lint/verilator.vlt`` and the 16 inline waivers of the RTL carry a reason.
+     - ``make lint``, on each build with behavioural RAMs and again with the RAM wrappers mapped to ASAP7 macros. The three waivers of ``lint/verilator.vlt`` and the 12 inline waivers of the RTL carry a reason.
      -
      - met
    * - Yosys finds no unintended latch, loop, undriven or multiply driven net.
@@ -282,7 +292,7 @@ Sign-off
    * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
      - Test plan: Code coverage
      - ``make coverage``, which fails below 90% or on a missed cover point. ``dv/coverage_waivers.txt`` holds no waiver.
-     - 98.6% lines, 99.4% branches, 19 of 19 cover points (``make coverage``)
+     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 15 of 16 RTL cover statements (``make coverage``)
      - met
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification
@@ -296,9 +306,9 @@ Sign-off
      - met
    * - Model check of the ring and reference ordering.
      - Model check of the memory ordering rules
-     - ``make model``, outside CI.
+     - ``make model``, outside CI. Its counterexamples run as ``ring_full_start``, ``release_reuse`` and ``cut_half_read`` of ``unit/stg``, and as ``tnr_static`` and section ``r1`` of ``unit/tnr``.
      -
-     - met, at the sizes of the model-check note
+     - met, at the sizes of the model-check note, with the points the models decide stated in the interface and architecture notes. Ring test fault 1 has no test of its own (model check note, Counterexamples)
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
      - ``make pnr``.
@@ -309,6 +319,11 @@ Sign-off
      - ``make gls``: the reset check from unknown state and the ``gls_smoke`` case against the reference model, in Icarus on the ``make synth`` netlist.
      - 14 of 14 control outputs known, 512 of 512 output beats of ``gls_smoke`` on the netlist of the final RTL (``make gls``)
      - met, with the smoke case started from known flip-flop values (known issues)
+   * - Every timing exception has a reason.
+     - README: Layout
+     - The one exception of ``syn/constraint.sdc``, a false path from ``rst_ni``, carries its reason (the reset enters a two-stage synchronizer).
+     -
+     - met
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
@@ -319,6 +334,34 @@ Sign-off
      - ``release_reuse`` and the other release cases of ``unit/stg``, the ``release_unpaired_*`` top-level cases and the ring reader model of ``make model`` for the release of slots, which was the last known hang. ``tnr_odd_height`` for the reference row clamp at an odd ``HEIGHT``, the last known corruption, found by the stress runs outside the suite (verification note, Stress runs).
      -
      - met for data and hangs, no known issue names a corruption or a hang
+
+Deliverable
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 30 12 16
+
+   * - Requirement
+     - Specification
+     - Checks
+     - Figure
+     - Status
+   * - The block keeps its size. The two companion blocks (burst alignment, local tone mapping) are separate, each usable alone.
+     - README: Release
+     - None. The repository holds this block alone.
+     -
+     - met
+   * - One IP repository: ``rtl/`` with ``.f`` file lists, ``dv/``, ``doc/`` in reStructuredText, ``syn/``, a register header, a Makefile and a short README with a block diagram, features and measured results.
+     - README
+     - ``rtl/inu.f`` is read by ``make lint``, ``make elab``, ``make test`` and ``make synth``, and the register header by ``unit/csr``. The rest by inspection for this table.
+     -
+     - met
+   * - Hand-written RTL formatted with Verible, one module per file, split past about 600 lines of logic, one port or statement per line, ports connected by name, named widths, fields and states, control state reset, RAMs and synchronizers behind wrappers, assertions in each module, no divide operator on signals and no loop that searches a RAM.
+     - none
+     - ``make lint`` and ``make elab``. For this table, ``verible-verilog-format --verify`` on every RTL file, a count of modules and assertions per file, and a search for ``/`` and ``%``, which occur only in constants. No make target checks the format, and nothing checks for a loop that searches a RAM.
+     -
+     - partly met. ``inu_stg_queue.sv`` differs from the Verible format in the line breaks of four assertions, and 10 of 46 modules have no assertion (``inu_top``, ``inu_rx``, ``inu_mrg_blend``, ``inu_mrg_metric``, ``inu_log2q``, ``inu_rst_sync`` and the four RAM modules)
 
 Design review
 -------------
@@ -349,7 +392,7 @@ Each fault of the design review names the run that must cover it.
      - met
    * - R6. Short FIFO waits add up at a cut frame.
      - ``cut_3840`` (stagger 0, dense, exact after the cut, peak below ``MAX_WIDTH``).
-     - met, peak 1,952 beats (``make test``)
+     - met, peak 1,953 beats (``make test``)
    * - R7. Statistics finishing outlasts small frames, and the lock races publication.
      - ``stats_b2b``, ``stats_lock``, ``unit/stat``.
      - met
@@ -362,6 +405,30 @@ Each fault of the design review names the run that must cover it.
    * - S1 to S5 of the second review.
      - ``lost_short_tall``, ``tnr_moving``, ``snr_edges``, ``noise_highlight``, ``noise_knee``, ``tnr_motion_highlight``, ``cut_frame``, ``width_change_ring``, ``lost_short_many``.
      - met
+   * - T1 to T10 of the review of the ring release marks, each a case that the review worked through without finding a fault.
+     - ``unit/stg`` (``release_line_start``, ``release_with_cut``, ``release_behind_release``, ``cut_half_read``, ``release_werr``, ``errors``, ``release_cut_held``, ``cut``, ``release_before_reset``, ``release_after_reset``), ``cut_frame``, ``cut_3840``, ``width_change_ring``, ``reset_mid_frame``, ``enable_between``, ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``.
+     - met
+   * - T11. An unpaired long frame cut by the next long start of frame is never released.
+     - ``unpaired_cut_long``.
+     - met
+   * - U1 to U4. A consumer moves its select while it still owes the previous frame beats or bursts that read settings.
+     - ``cut_width_change``, ``snr_weights_b2b``, ``snr_weights_sparse``, ``width_change_ring``, ``ref_settings_b2b``, assertion ``table_ready_at_use`` of ``inu_snr_wgt``.
+     - met
+   * - U5. The statistics tap reads settings after the select has moved.
+     - ``stats_settings_b2b``, assertions ``beat_settings_own`` and ``pixel_settings_own`` of ``inu_stat``.
+     - partly. The case may not reach the six-cycle window (known issues)
+   * - U6. A paired short frame latches its geometry from the grant port.
+     - ``apply_between_sof``.
+     - met at the top. The ``inu_rx`` unit test does not run the sequence
+   * - U7. The context hold budget has no margin at the 1,300-cycle minimum period.
+     - ``ctx_stall_limit``, ``ctx_stall_past``.
+     - met
+   * - U8. A consumer takes the first beat before the select register of ``inu_csr`` names its context.
+     - ``regs_b2b`` and the select assertions of each consumer.
+     - met. The ``inu_rx`` conditioning and the join have no such assertion
+   * - U9 and U10. Reset value of the select registers, and the reference buffer record as a copy of settings.
+     - ``reset_mid_frame``, ``snr_weights_sparse``, ``make gls`` (reset check), ``comp_change``, ``width_change``, ``tnr_bypass``.
+     - met
 
 Gaps
 ----
@@ -371,3 +438,5 @@ Gaps
 - Build parameters are tested at the ends of their ranges and at the default, not in between.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in ``unit/csr``, because the short FIFO level is not visible at the ports.
 - The DRAM layout checker matches a reference read against every filtered frame since reset rather than the frame in progress.
+
+The Weaknesses section of Known issues lists the rest.
