@@ -169,7 +169,7 @@ We reviewed the settings distribution (architecture note, Settings distribution)
    * - U4. Stages that work on the previous frame long after the next one has arrived, where a drain costs a memory round trip. The ring reader decides f's last line and moves to f+1, but its request register issues that line's bursts only when the read FIFO has room, hundreds of cycles later at 1 µs. With ``WIDTH`` 256 in f (2 bursts a line at 12 bits) and 64 in f+1 (1 burst), a burst count read from the struct at issue time gives f's last line one burst, and the join waits for beats that never come. In ``inu_tnr`` the write client asks for a reference burst up to 4 bursts behind the pixels, and the address uses f's ``REF_BASE`` and row pitch. With ``WIDTH`` 256 in f and 128 in f+1, row 7 of f is written at base + 256 · 7 instead of base + 512 · 7, over the second burst of row 3. f's write responses, which mark failed rows of its buffer, also arrive after f+1 has started.
      - high
      - Neither stage reads the struct after the switch. The ring reader works on one line at a time and issues every burst of a line before it decides the next, so it reads the next frame's geometry (once, into registers) only after the last burst of the previous frame. The reference writer of ``inu_tnr`` latches its burst address and buffer at the frame's first code, and ``inu_tnr`` moves its select only once its blend pipeline and reference reader have drained.
-     - ``width_change_ring`` (reader, 256 to 128 and back at stagger 64). ``ref_settings_b2b``: eight back-to-back frames of 256x8 and 128x8 in turn with the temporal filter on, both ``REF_BASE_A`` and ``REF_BASE_B`` changed on each, read latency and write responses at 1 µs, then four 128x8 frames that move the base of the buffer they write and keep the one they read, so that they filter. The DRAM layout checker checks every reference write and read, and the output is compared exactly.
+     - ``width_change_ring`` (reader, 256 to 128 and back at stagger 64). ``ref_settings_b2b``: eight back-to-back frames of 256x8 and 128x8 in turn with the temporal filter on, both ``REF_BASE_A`` and ``REF_BASE_B`` changed on each, read latency and write responses at 1 µs, then four 128x8 frames that move the base of the buffer they write and keep the one they read, so that they filter. The DRAM layout checker checks every reference write and read, and the output is compared exactly. ``tnr_settings_b2b`` brings frames with another compander to ``inu_tnr`` while the last pixels of the frame before are still in its blend pipeline.
    * - U5. ``inu_stat`` is a tap without a ready, so it cannot hold the first beat as the plan asks. Its select shows f+1 two cycles after the beat appears at the merge output, which is in time only because ``inu_tnr`` holds the same beat for its own select. The tap's pipeline also applies f's last updates for up to six cycles after f's end of frame, while the struct already shows f+1 (stats with ``HIST_OFFSET``, ``ZONE_W`` and ``GREEN_ODD`` changed on back-to-back frames).
      - medium
      - The architecture note states that ``inu_stat`` relies on the hold of ``inu_tnr``, and that no stage of the tap past the second reads the struct. Fields needed later travel with the beat.
