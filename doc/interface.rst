@@ -154,7 +154,7 @@ Configuration and shadowing
 
 Firmware writes the pending set and then sets ``CTRL.APPLY``. At the next long-exposure start of frame that the block accepts, the pending set is copied into the committed set and ``APPLY`` clears. At every accepted long start of frame the committed set (after that copy) is also copied into one of three frame contexts, and the frame carries the index of its context through the whole pipeline. Every unit takes its settings from the context of the frame it is working on, so a unit that starts a frame late still sees that frame's settings.
 
-A short start of frame that finds no long partner takes a new context, copied from the committed set after any pending ``APPLY`` has been taken.
+A short start of frame that finds no long partner takes a new context, copied from the committed set after any pending ``APPLY`` has been taken. The one exception follows a dropped long start of frame beat (see Overflow under Errors).
 
 A context is freed when the frame's end of frame has been taken at the output and all its reference writes have received their write responses. A long frame that is released without a short partner frees its context at once. A start of frame that finds no free context drops its frame (see Errors).
 
@@ -519,7 +519,7 @@ Each case below sets its error class on the frame named and counts that frame on
      - Discarded until the next start of frame of that exposure.
    * - Short FIFO full, ring write buffer full, or no free ring slot
      - ``OVERFLOW``
-     - The beat and the rest of its line are dropped. A short line that lost its tail is padded by repeating its last kept beat, and the long pixels of the padded beats come from the long line as usual. A long line that lost its tail is absent. The next line of that exposure is taken as usual if its first beat finds room. If the line's first beat was dropped, the rest of that exposure's frame is dropped. A short frame then ends early there like a frame cut short, and the remaining long lines are absent. The lines that a frame lacks after such a drop record no geometry class. See Overflow below. A short start of frame in the cycle after a long start of frame whose beat was dropped, which would have paired with that long frame, is joined with the long exposure absent and takes the dropped frame's context. That frame then carries ``MISSING`` as well as ``OVERFLOW`` and needs no free context.
+     - The beat and the rest of its line are dropped. A short line that lost its tail is padded by repeating its last kept beat, and the long pixels of the padded beats come from the long line as usual. A long line that lost its tail is absent. The next line of that exposure is taken as usual if its first beat finds room. If the line's first beat was dropped, the rest of that exposure's frame is dropped. A short frame then ends early there like a frame cut short, and the remaining long lines are absent. The lines that a frame lacks after such a drop record no geometry class. A long frame whose start of frame beat is dropped is discarded as a whole. See Overflow below.
    * - Long frame that receives more than S + 2 lines without a short partner
      - ``MISSING`` on the long frame
      - The long frame is released with its ring slots and context, and its remaining lines are discarded.
@@ -554,6 +554,8 @@ The input is never stalled, so overflow is the block's normal defence against an
 - A frame records ``OVERFLOW`` once, however many of its lines lose beats, and carries the frame error bit on its end of frame. ``OVERFLOW`` is known before the end of frame leaves.
 - A filtered frame that overflowed writes reference rows for the lines it has, and the next frame bypasses the temporal filter as after any bad frame.
 - A short frame that ends early releases its long frame when the join reaches the end of the short frame. Long lines received before that are written to the ring and never read, and later ones are discarded until the next long start of frame.
+- A long frame whose start of frame beat is dropped writes nothing to the ring. It records ``OVERFLOW`` and is discarded at once with its context, without ``MISSING``, and no short frame can pair with it. A short start of frame that would have paired with it is joined with the long exposure absent in a new context and records ``MISSING``.
+- The exception is a short start of frame taken in the cycle right after that dropped beat, which would have paired with the long frame had the beat been taken (at stagger 0, or at stagger 1 when that beat also ended its line). It takes over the discarded frame's context instead of a new one, so it needs no free context, takes no pending ``APPLY`` and carries ``MISSING`` as well as ``OVERFLOW``. Either way ``ERR_CNT`` counts one ``OVERFLOW`` and one ``MISSING``.
 - Recovery needs nothing from firmware. The next start of frame of that exposure starts clean.
 
 Requests that meet

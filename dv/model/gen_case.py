@@ -756,8 +756,17 @@ def prepare(case, seed=None):
     b = Builder(case, seed)
     frames = b.build()
     events = []
+    # Beats with nothing between them in the stimulus are taken in consecutive cycles, because
+    # every other command idles the stream first.
+    follows = False
     for c in b.cmds:
-        if c[0] in ("B", "W", "FAULT", "SNAP", "Z"):
+        if c[0] == "B":
+            events.append(c + (follows,))
+            follows = True
+            continue
+        if c[0] != "FAULT":
+            follows = False
+        if c[0] in ("W", "FAULT", "SNAP", "Z"):
             events.append(c)
         elif c[0] == "X":
             events.append(("W", c[1], c[2]))

@@ -142,6 +142,8 @@ class Model:
         self.dram = []  # ring lines and reference rows in the order the block must write them
         self.drops = {}  # (exposure, frame tag) -> (line, beat) of every beat that found no room
         self.taken = [0, 0]  # beats of each exposure that entered a line
+        self.lost = None  # long frame whose start of frame was the beat before and was dropped, lines
+        self.frame_status_late = 0
 
     # RESET
     # Everything but the record of past outputs returns to its reset state. Frames whose short
@@ -211,14 +213,18 @@ class Model:
     def on_event(self, ev):
         pass
 
-    def beat(self, dest, d0, d1, sof, last, tag=None):
+    def beat(self, dest, d0, d1, sof, last, tag=None, next_cycle=False):
+        """One input beat. next_cycle is set when the beat before was taken in the cycle before."""
         ex = self.ex[dest]
+        lost = self.lost if next_cycle else None
+        self.lost = None
         if sof:
             self.end_frame(dest)
-            if not self.enable or self.no_context(dest, tag):
+            takeover = dest == SHORT and self.enable and self.takes_over(lost)
+            if not takeover and (not self.enable or self.no_context(dest, tag)):
                 ex.state = "idle"
                 return
-            self.start_frame(dest, tag)
+            self.start_frame(dest, tag, lost[0] if takeover else None)
         elif ex.state != "frame":
             # ENABLE is looked at only at a start of frame, so a frame in progress goes on
             return
@@ -252,6 +258,14 @@ class Model:
             return False
         self.count_error(regs.ERR_BIT["MISSING"])
         return True
+
+    def takes_over(self, lost):
+        """Whether a short start of frame takes the context of the long frame whose start of frame
+        beat was dropped in the cycle before, because it would have paired with that frame."""
+        if lost is None:
+            return False
+        lf, lines = lost
+        return lf.stagger <= lines <= lf.stagger + 2
 
     def close_line(self, dest):
         ex = self.ex[dest]
@@ -290,6 +304,15 @@ class Model:
         ex = self.ex[dest]
         f = ex.frame
         f.ctx.record("OVERFLOW")
+        if dest == LONG and not ex.line and not f.lines:
+            # The frame never reaches the ring writer, so it is discarded with its context at once
+            ex.state = "drop"
+            f.closed = True
+            f.released = True
+            self.longs.remove(f)
+            self.lost = (f, int(bool(last)))
+            self.drain()
+            return
         if not ex.line:
             ex.state = "drop"
             if dest == SHORT:
@@ -348,7 +371,7 @@ class Model:
                 self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
             ex.state = "drop"
 
-    def start_frame(self, dest, tag):
+    def start_frame(self, dest, tag, lost=None):
         ex = self.ex[dest]
         if dest == LONG:
             # An unpaired long frame that this start of frame cuts can never pair, because only
@@ -383,6 +406,9 @@ class Model:
         if partner is not None:
             partner.paired = True
             ctx = partner.ctx
+        elif lost is not None:
+            ctx = lost.ctx
+            ctx.record("MISSING")
         else:
             self.commit()
             ctx = Context(self, self.committed)
@@ -480,6 +506,7 @@ class Model:
         self.prev_out = of
         self.frame_count = (self.frame_count + 1) & 0xFFFF
         self.frame_status = ctx.err
+        self.frame_status_late = ctx.late
         self.irq_status |= regs.IRQ_FRAME_DONE
 
     # COVER POINTS

@@ -259,6 +259,47 @@ def test_overflow():
     assert ring[22] == ("ring_part", 14) and len(ring) == 8 * 5 - 4
 
 
+def test_long_sof_drop():
+    m = small_model(0)
+    overflow, missing = regs.ERR_BIT["OVERFLOW"], regs.ERR_BIT["MISSING"]
+    m.drops = {(im.LONG, 1): {(0, 0)}, (im.LONG, 2): {(0, 0)}, (im.LONG, 3): {(0, 0)}}
+
+    def line(dest, sof, tag, next_cycle=False):
+        for k in range(32):
+            m.beat(dest, 100, 100, int(sof and k == 0), int(k == 31), tag, next_cycle and k == 0)
+
+    def frame(tag, short_after):
+        # short_after: 1 for the short start of frame in the cycle after the long one, 2 for later,
+        # 0 for the long line first
+        m.beat(im.LONG, 100, 100, 1, 0, tag)
+        if short_after:
+            line(im.SHORT, True, tag, short_after == 1)
+        for k in range(1, 32):
+            m.beat(im.LONG, 100, 100, 0, int(k == 31), tag, True)
+        for y in range(1 if short_after else 0, 8):
+            line(im.SHORT, y == 0, tag)
+            if y + 1 < 8:
+                line(im.LONG, False, tag)
+
+    frame(0, 0)
+    assert m.outputs[0].ctx.err == 0
+
+    # the short frame takes over the dropped long frame's context
+    frame(1, 1)
+    ctx = m.outputs[1].ctx
+    assert ctx.err == (1 << overflow) | (1 << missing) and m.outputs[1].err == "1"
+    assert m.err_cnt[overflow] == 1 and m.err_cnt[missing] == 1 and not m.longs
+    assert np.all(m.outputs[1].data == (100 * 16 * 256 + 128) >> 8)
+
+    # one cycle later, or with the long line first, it takes a new context
+    frame(2, 2)
+    frame(3, 0)
+    assert [o.ctx.err for o in m.outputs[2:]] == [1 << missing] * 2
+    assert m.outputs[2].ctx is not m.outputs[1].ctx
+    assert m.err_cnt[overflow] == 3 and m.err_cnt[missing] == 3
+    assert not [r for r in m.dram[8:] if r[0].startswith("ring")]
+
+
 def test_enable_mid_frame():
     m = small_model(2)
     missing = regs.ERR_BIT["MISSING"]
