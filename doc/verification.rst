@@ -32,7 +32,7 @@ One command a line, executed in order by one sequencer. Numbers are decimal unle
    * - ``P addr data mask timeout``
      - Poll by APB reads until (read and mask) equals data (hex), failing after timeout cycles.
    * - ``M key value``
-     - Memory model setting: ``rlat`` read latency in cycles, ``blat`` write response latency, ``bw`` percent of peak bandwidth, ``rerr id n`` (SLVERR on the n-th read burst of ID id from now), ``werr id n`` (likewise for writes).
+     - Memory model setting: ``rlat`` read latency in cycles, ``blat`` write response latency, ``bw`` percent of peak bandwidth, ``aready`` percent of cycles that offer ``AWREADY`` and ``ARREADY`` (0 holds every new request), ``rerr id n`` (SLVERR on the n-th read burst of ID id from now), ``werr id n`` (likewise for writes).
    * - ``S pct``
      - Output TREADY high with this probability in percent.
    * - ``T n``
@@ -57,7 +57,7 @@ A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the s
 
 A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``during`` action runs before the short line of the frame that its ``line`` names, so a statistics check there reads the bank of the frame before while this frame is still arriving. With ``apply_after_long`` set to n, the frame's settings and ``APPLY`` are written after long line n of the frame before, which must come ahead of that frame's short start of frame. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
-A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. ``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
+A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. ``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
 The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
 
@@ -77,7 +77,7 @@ Cases whose counters come from the case file carry no contents, and only the add
 Overflow cases
 --------------
 
-Where a buffer first fills depends on timing that the model does not have, so the model takes the drops as given: the exposure, frame, line and beat of every beat that found no room. A case with an ``overflow`` entry (the frames that may overflow, the ``OVERFLOW`` count, optionally a ``backlog`` and the expected kinds of drop) runs twice on the same stimulus:
+Where a buffer first fills depends on timing that the model does not have, so the model takes the drops as given: the exposure, frame, line and beat of every beat that found no room. A case with an ``overflow`` entry (the frames that may overflow, the ``OVERFLOW`` count, optionally a ``backlog``, the expected kinds of drop and drops that must be among those found) runs twice on the same stimulus:
 
 - The first run compares the frames before the first overflowing frame and the DRAM addresses, and logs every input and output beat with its cycle.
 - ``overflow.py`` compares the logged output with the model frame by frame. At each departure it tries single drops at the start of that line and the two lines on either side, of either exposure, and the tails of those lines, each replayed from a copy of the model, and keeps the drop that moves the departure furthest, until the whole output matches. A departure in a frame that the case does not name, or one that no drop explains, fails.

@@ -345,6 +345,9 @@ class Builder:
                 last = int(has_last and k == len(beats) - 1)
                 self.cmds.append(("B", dest, int(beats[k][0]), int(beats[k][1]), sof, last, f))
                 self.cycle += 1
+                if sof and dest == LONG and "short_sof_after" in fr:
+                    self.short_line_inside(f, fr, short_lines[f], fs, ns)
+                    ns = 1
 
             if cut_by_reset:
                 # The rest of frame f is never sent. The next frame starts from the reset state.
@@ -397,8 +400,25 @@ class Builder:
         self.final_check(frames)
         return frames
 
+    def short_line_inside(self, f, fr, lines, fs, ns):
+        """The frame's first short line, placed inside its first long line so that the short start
+        of frame follows the long one by short_sof_after cycles."""
+        early_faults = [x for x in fr.get("faults", []) if x["kind"] in ("ring_rerr", "ref_rerr", "ref_werr")
+                        or (x["kind"] == "no_context" and x.get("exp") == "S")
+                        or (x["kind"] == "reset" and x.get("line", 0) == 0)]
+        if fs != f or ns != 0 or len(lines) < 2 or early_faults or fr.get("enable_before_short") \
+                or ("stall" in fr and fr["stall"].get("line", 0) == 0):
+            raise RuntimeError("short_sof_after of frame %d needs its short frame next, of two lines "
+                               "or more, and nothing to do at its short start of frame" % f)
+        self.idle(int(fr["short_sof_after"]) - 1)
+        beats, has_last = lines[0]
+        for k in range(len(beats)):
+            last = int(has_last and k == len(beats) - 1)
+            self.cmds.append(("B", SHORT, int(beats[k][0]), int(beats[k][1]), int(k == 0), last, f))
+            self.cycle += 1
+
     def memory_settings(self, mem):
-        for key in ("rlat", "blat", "bw"):
+        for key in ("rlat", "blat", "bw", "aready"):
             if key in mem:
                 self.cmds.append(("M", key, int(mem[key])))
 
@@ -485,6 +505,9 @@ class Builder:
                 self.idle(action.get("wait", 0))
                 self.snapshot("poll", action)
                 self.ctrl_write(self.ctrl | regs.CTRL_LOCK)
+            elif kind == "status":
+                self.idle(action.get("wait", 0))
+                self.snapshot("status", action)
             elif kind == "idle":
                 self.idle(action["cycles"])
             elif kind == "write":
@@ -529,6 +552,7 @@ class Runner(im.Model):
                 "err_cnt": list(self.err_cnt),
                 "irq": self.irq_status,
                 "frame_status": self.frame_status,
+                "frame_status_late": self.frame_status_late,
                 "published": list(self.published),
             }
 
@@ -551,6 +575,15 @@ def expand_checks(cmds, snaps, case):
         count = snap["frames"] & 0xFFFF
         out.append(("P", regs.ADDR["FRAME_STATUS"], count << 16, 0xFFFF0000, POLL_TIMEOUT))
         if what == "poll":
+            continue
+        if what == "status":
+            # The error classes of the frame that left last, except those the case leaves open.
+            # The read is kept under an empty mask so that both runs of an overflow case match.
+            mask = 0x3F & ~snap["frame_status_late"]
+            for name in uncertain:
+                if name in regs.ERR_BIT:
+                    mask &= ~(1 << regs.ERR_BIT[name])
+            out.append(("R", regs.ADDR["FRAME_STATUS"], snap["frame_status"] & mask, mask))
             continue
         if what == "stats":
             if action.get("locked"):

@@ -268,6 +268,10 @@ def main():
         kinds = ["%s %s" % (EXP_NAME[dest], "rest" if beat == 0 else "tail") for dest, _, _, beat in found]
         if "kinds" in case["overflow"] and kinds != case["overflow"]["kinds"]:
             raise Failure("the drops are %s, the case expects %s" % (kinds, case["overflow"]["kinds"]))
+        have = [[EXP_NAME[dest], tag, n, beat] for dest, tag, n, beat in found]
+        absent = [d for d in case["overflow"].get("includes", []) if d not in have]
+        if absent:
+            raise Failure("the drops %s do not include %s" % (have, absent))
         reports = check_bounds(case, b, events, drops, args.rundir, found)
     except Failure as e:
         print("overflow: %s" % e)
