@@ -8,6 +8,7 @@ module tb_csr;
   localparam int unsigned MaxWidth = INU_MAX_WIDTH;
   localparam int unsigned InBits = INU_IN_BITS;
   localparam int unsigned Watchdog = 2_000_000;
+  localparam int unsigned MinChanges = 100;  // per struct, over the whole run
 
   // CLOCK, RESET, WATCHDOG
   logic clk = 1'b0;
@@ -51,6 +52,15 @@ module tb_csr;
   logic [CtxW-1:0] ctx_alloc_idx;
   logic [6:0] ctx_stagger;
   inu_alloc_cfg_t alloc_cfg;
+  logic [CfgSelN-1:0][CtxW-1:0] cfg_sel = '0;
+  inu_cond_cfg_t cond_cfg;
+  inu_geom_cfg_t stg_rd_cfg;
+  inu_geom_cfg_t stg_join_cfg;
+  inu_mrg_cfg_t mrg_cfg;
+  inu_ghost_cfg_t ghost_cfg;
+  inu_tnr_cfg_t tnr_cfg;
+  inu_snr_cfg_t snr_cfg;
+  inu_stat_cfg_t stat_cfg;
   logic ctx_drop = 0;
   logic [CtxW-1:0] ctx_drop_idx = '0;
   logic [HoldN-1:0] hold_rel = '0;
@@ -91,7 +101,15 @@ module tb_csr;
       .enable_o         (enable),
       .ring_base_o      (ring_base),
       .alloc_cfg_o      (alloc_cfg),
-      .cfg_sel_i        ('0),
+      .cfg_sel_i        (cfg_sel),
+      .cond_cfg_o       (cond_cfg),
+      .stg_rd_cfg_o     (stg_rd_cfg),
+      .stg_join_cfg_o   (stg_join_cfg),
+      .mrg_cfg_o        (mrg_cfg),
+      .ghost_cfg_o      (ghost_cfg),
+      .tnr_cfg_o        (tnr_cfg),
+      .snr_cfg_o        (snr_cfg),
+      .stat_cfg_o       (stat_cfg),
       .ctx_alloc_i      (ctx_alloc),
       .ctx_alloc_ok_o   (ctx_alloc_ok),
       .ctx_alloc_idx_o  (ctx_alloc_idx),
@@ -374,65 +392,81 @@ module tb_csr;
   // SHADOWED SET MODEL, words as software wrote them
   logic [31:0] model[1024];
 
+  typedef logic [31:0] words_t[1024];
+
   function automatic logic [31:0] mw(input int unsigned a);
     return model[a>>2];
   endfunction
 
-  function automatic logic [31:0] fld(input int unsigned a, input logic [31:0] mask,
-                                      input int unsigned shift);
-    return (mw(a) & mask) >> shift;
+  function automatic logic [31:0] word_at(input words_t w, input int unsigned a);
+    return w[a>>2];
+  endfunction
+
+  function automatic logic [31:0] fld(input words_t w, input int unsigned a,
+                                      input logic [31:0] mask, input int unsigned shift);
+    return (w[a>>2] & mask) >> shift;
   endfunction
 
   function automatic inu_cfg_t expected_cfg();
+    return cfg_of(model);
+  endfunction
+
+  // Fields of a register set from its words, by the masks and shifts of the header
+  function automatic inu_cfg_t cfg_of(input words_t w);
     inu_cfg_t c;
     c = '0;
-    c.width = ColW'(fld(INU_REG_GEOM, INU_GEOM_WIDTH_MASK, INU_GEOM_WIDTH_SHIFT));
-    c.height = RowW'(fld(INU_REG_GEOM, INU_GEOM_HEIGHT_MASK, INU_GEOM_HEIGHT_SHIFT));
-    c.stagger = 7'(fld(INU_REG_MODE, INU_MODE_STAGGER_MASK, INU_MODE_STAGGER_SHIFT));
-    c.green_odd = 1'(fld(INU_REG_MODE, INU_MODE_GREEN_ODD_MASK, INU_MODE_GREEN_ODD_SHIFT));
-    c.tnr_en = 1'(fld(INU_REG_MODE, INU_MODE_TNR_EN_MASK, INU_MODE_TNR_EN_SHIFT));
-    c.snr_en = 1'(fld(INU_REG_MODE, INU_MODE_SNR_EN_MASK, INU_MODE_SNR_EN_SHIFT));
-    c.black_l = RawW'(fld(INU_REG_BLACK, INU_BLACK_L_MASK, INU_BLACK_L_SHIFT));
-    c.black_s = RawW'(fld(INU_REG_BLACK, INU_BLACK_S_MASK, INU_BLACK_S_SHIFT));
-    c.clip_l = RawW'(fld(INU_REG_CLIP, INU_CLIP_L_MASK, INU_CLIP_L_SHIFT));
+    c.width = ColW'(fld(w, INU_REG_GEOM, INU_GEOM_WIDTH_MASK, INU_GEOM_WIDTH_SHIFT));
+    c.height = RowW'(fld(w, INU_REG_GEOM, INU_GEOM_HEIGHT_MASK, INU_GEOM_HEIGHT_SHIFT));
+    c.stagger = 7'(fld(w, INU_REG_MODE, INU_MODE_STAGGER_MASK, INU_MODE_STAGGER_SHIFT));
+    c.green_odd = 1'(fld(w, INU_REG_MODE, INU_MODE_GREEN_ODD_MASK, INU_MODE_GREEN_ODD_SHIFT));
+    c.tnr_en = 1'(fld(w, INU_REG_MODE, INU_MODE_TNR_EN_MASK, INU_MODE_TNR_EN_SHIFT));
+    c.snr_en = 1'(fld(w, INU_REG_MODE, INU_MODE_SNR_EN_MASK, INU_MODE_SNR_EN_SHIFT));
+    c.black_l = RawW'(fld(w, INU_REG_BLACK, INU_BLACK_L_MASK, INU_BLACK_L_SHIFT));
+    c.black_s = RawW'(fld(w, INU_REG_BLACK, INU_BLACK_S_MASK, INU_BLACK_S_SHIFT));
+    c.clip_l = RawW'(fld(w, INU_REG_CLIP, INU_CLIP_L_MASK, INU_CLIP_L_SHIFT));
     for (int k = 0; k < 33; k++) begin
-      c.pwl_l[k] = LinW'(mw(INU_REG_PWL_L(k)) & INU_PWL_MASK);
-      c.pwl_s[k] = LinW'(mw(INU_REG_PWL_S(k)) & INU_PWL_MASK);
+      c.pwl_l[k] = LinW'(word_at(w, INU_REG_PWL_L(k)) & INU_PWL_MASK);
+      c.pwl_s[k] = LinW'(word_at(w, INU_REG_PWL_S(k)) & INU_PWL_MASK);
     end
-    c.ratio = 13'(mw(INU_REG_RATIO) & INU_RATIO_MASK);
-    c.ratio_sq = 18'(mw(INU_REG_RATIO_SQ) & INU_RATIO_SQ_MASK);
-    c.knee = 16'(fld(INU_REG_KNEE, INU_KNEE_MASK, INU_KNEE_SHIFT));
-    c.knee_log2 = 4'(fld(INU_REG_KNEE, INU_KNEE_LOG2_MASK, INU_KNEE_LOG2_SHIFT));
-    c.noise_a_l = 16'(fld(INU_REG_NOISE_A, INU_NOISE_A_L_MASK, INU_NOISE_A_L_SHIFT));
-    c.noise_a_s = 16'(fld(INU_REG_NOISE_A, INU_NOISE_A_S_MASK, INU_NOISE_A_S_SHIFT));
-    c.noise_b_l = 16'(fld(INU_REG_NOISE_B, INU_NOISE_B_L_MASK, INU_NOISE_B_L_SHIFT));
-    c.noise_b_s = 16'(fld(INU_REG_NOISE_B, INU_NOISE_B_S_MASK, INU_NOISE_B_S_SHIFT));
+    c.ratio = 13'(word_at(w, INU_REG_RATIO) & INU_RATIO_MASK);
+    c.ratio_sq = 18'(word_at(w, INU_REG_RATIO_SQ) & INU_RATIO_SQ_MASK);
+    c.knee = 16'(fld(w, INU_REG_KNEE, INU_KNEE_MASK, INU_KNEE_SHIFT));
+    c.knee_log2 = 4'(fld(w, INU_REG_KNEE, INU_KNEE_LOG2_MASK, INU_KNEE_LOG2_SHIFT));
+    c.noise_a_l = 16'(fld(w, INU_REG_NOISE_A, INU_NOISE_A_L_MASK, INU_NOISE_A_L_SHIFT));
+    c.noise_a_s = 16'(fld(w, INU_REG_NOISE_A, INU_NOISE_A_S_MASK, INU_NOISE_A_S_SHIFT));
+    c.noise_b_l = 16'(fld(w, INU_REG_NOISE_B, INU_NOISE_B_L_MASK, INU_NOISE_B_L_SHIFT));
+    c.noise_b_s = 16'(fld(w, INU_REG_NOISE_B, INU_NOISE_B_S_MASK, INU_NOISE_B_S_SHIFT));
     for (int i = 0; i < 16; i++) begin
-      c.ghost_lut[i] = 9'(mw(INU_REG_GHOST_LUT(i)) & INU_GHOST_LUT_MASK);
-      c.blend_lut[i] = 9'(mw(INU_REG_BLEND_LUT(i)) & INU_BLEND_LUT_MASK);
-      c.snr_rw[i] = 8'(mw(INU_REG_SNR_RW(i)) & INU_SNR_RW_MASK);
+      c.ghost_lut[i] = 9'(word_at(w, INU_REG_GHOST_LUT(i)) & INU_GHOST_LUT_MASK);
+      c.blend_lut[i] = 9'(word_at(w, INU_REG_BLEND_LUT(i)) & INU_BLEND_LUT_MASK);
+      c.snr_rw[i] = 8'(word_at(w, INU_REG_SNR_RW(i)) & INU_SNR_RW_MASK);
     end
-    c.comp_g = 16'(mw(INU_REG_COMP_G) & INU_COMP_G_MASK);
-    c.comp_o = 24'(mw(INU_REG_COMP_O) & INU_COMP_O_MASK);
-    c.comp_c0 = 15'(mw(INU_REG_COMP_C0) & INU_COMP_C0_MASK);
-    c.comp_ginv = 24'(mw(INU_REG_COMP_GINV) & INU_COMP_GINV_MASK);
-    c.nr_cknee = 12'(fld(INU_REG_NR_SEL, INU_NR_CKNEE_MASK, INU_NR_CKNEE_SHIFT));
-    c.nr_cslope = 8'(fld(INU_REG_NR_SEL, INU_NR_CSLOPE_MASK, INU_NR_CSLOPE_SHIFT));
-    c.tnr_dx = 8'(fld(INU_REG_TNR_OFFSET, INU_TNR_DX_MASK, INU_TNR_DX_SHIFT));
-    c.tnr_dy = 8'(fld(INU_REG_TNR_OFFSET, INU_TNR_DY_MASK, INU_TNR_DY_SHIFT));
-    c.tnr_scale_lo = 12'(fld(INU_REG_TNR_SCALE, INU_TNR_SCALE_LO_MASK, INU_TNR_SCALE_LO_SHIFT));
-    c.tnr_scale_hi = 12'(fld(INU_REG_TNR_SCALE, INU_TNR_SCALE_HI_MASK, INU_TNR_SCALE_HI_SHIFT));
-    c.ref_base_a = {8'(mw(INU_REG_REF_BASE_A_HI)), 24'(mw(INU_REG_REF_BASE_A_LO) >> 8)};
-    c.ref_base_b = {8'(mw(INU_REG_REF_BASE_B_HI)), 24'(mw(INU_REG_REF_BASE_B_LO) >> 8)};
-    c.snr_scale_lo = 12'(fld(INU_REG_SNR_SCALE, INU_SNR_SCALE_LO_MASK, INU_SNR_SCALE_LO_SHIFT));
-    c.snr_scale_hi = 12'(fld(INU_REG_SNR_SCALE, INU_SNR_SCALE_HI_MASK, INU_SNR_SCALE_HI_SHIFT));
-    c.snr_sw[0] = 8'(fld(INU_REG_SNR_SW, INU_SNR_SW_CENTRE_MASK, INU_SNR_SW_CENTRE_SHIFT));
-    c.snr_sw[1] = 8'(fld(INU_REG_SNR_SW, INU_SNR_SW_AXIAL_MASK, INU_SNR_SW_AXIAL_SHIFT));
-    c.snr_sw[2] = 8'(fld(INU_REG_SNR_SW, INU_SNR_SW_DIAG_MASK, INU_SNR_SW_DIAG_SHIFT));
-    c.snr_sw[3] = 8'(fld(INU_REG_SNR_SW, INU_SNR_SW_GREEN_DIAG_MASK, INU_SNR_SW_GREEN_DIAG_SHIFT));
-    c.hist_offset = 9'(mw(INU_REG_HIST_OFFSET) & INU_HIST_OFFSET_MASK);
-    c.zone_w = 12'(fld(INU_REG_ZONE, INU_ZONE_W_MASK, INU_ZONE_W_SHIFT));
-    c.zone_h = 12'(fld(INU_REG_ZONE, INU_ZONE_H_MASK, INU_ZONE_H_SHIFT));
+    c.comp_g = 16'(word_at(w, INU_REG_COMP_G) & INU_COMP_G_MASK);
+    c.comp_o = 24'(word_at(w, INU_REG_COMP_O) & INU_COMP_O_MASK);
+    c.comp_c0 = 15'(word_at(w, INU_REG_COMP_C0) & INU_COMP_C0_MASK);
+    c.comp_ginv = 24'(word_at(w, INU_REG_COMP_GINV) & INU_COMP_GINV_MASK);
+    c.nr_cknee = 12'(fld(w, INU_REG_NR_SEL, INU_NR_CKNEE_MASK, INU_NR_CKNEE_SHIFT));
+    c.nr_cslope = 8'(fld(w, INU_REG_NR_SEL, INU_NR_CSLOPE_MASK, INU_NR_CSLOPE_SHIFT));
+    c.tnr_dx = 8'(fld(w, INU_REG_TNR_OFFSET, INU_TNR_DX_MASK, INU_TNR_DX_SHIFT));
+    c.tnr_dy = 8'(fld(w, INU_REG_TNR_OFFSET, INU_TNR_DY_MASK, INU_TNR_DY_SHIFT));
+    c.tnr_scale_lo = 12'(fld(w, INU_REG_TNR_SCALE, INU_TNR_SCALE_LO_MASK, INU_TNR_SCALE_LO_SHIFT));
+    c.tnr_scale_hi = 12'(fld(w, INU_REG_TNR_SCALE, INU_TNR_SCALE_HI_MASK, INU_TNR_SCALE_HI_SHIFT));
+    c.ref_base_a = {
+      8'(word_at(w, INU_REG_REF_BASE_A_HI)), 24'(word_at(w, INU_REG_REF_BASE_A_LO) >> 8)
+    };
+    c.ref_base_b = {
+      8'(word_at(w, INU_REG_REF_BASE_B_HI)), 24'(word_at(w, INU_REG_REF_BASE_B_LO) >> 8)
+    };
+    c.snr_scale_lo = 12'(fld(w, INU_REG_SNR_SCALE, INU_SNR_SCALE_LO_MASK, INU_SNR_SCALE_LO_SHIFT));
+    c.snr_scale_hi = 12'(fld(w, INU_REG_SNR_SCALE, INU_SNR_SCALE_HI_MASK, INU_SNR_SCALE_HI_SHIFT));
+    c.snr_sw[0] = 8'(fld(w, INU_REG_SNR_SW, INU_SNR_SW_CENTRE_MASK, INU_SNR_SW_CENTRE_SHIFT));
+    c.snr_sw[1] = 8'(fld(w, INU_REG_SNR_SW, INU_SNR_SW_AXIAL_MASK, INU_SNR_SW_AXIAL_SHIFT));
+    c.snr_sw[2] = 8'(fld(w, INU_REG_SNR_SW, INU_SNR_SW_DIAG_MASK, INU_SNR_SW_DIAG_SHIFT));
+    c.snr_sw[3] =
+        8'(fld(w, INU_REG_SNR_SW, INU_SNR_SW_GREEN_DIAG_MASK, INU_SNR_SW_GREEN_DIAG_SHIFT));
+    c.hist_offset = 9'(word_at(w, INU_REG_HIST_OFFSET) & INU_HIST_OFFSET_MASK);
+    c.zone_w = 12'(fld(w, INU_REG_ZONE, INU_ZONE_W_MASK, INU_ZONE_W_SHIFT));
+    c.zone_h = 12'(fld(w, INU_REG_ZONE, INU_ZONE_H_MASK, INU_ZONE_H_SHIFT));
     return c;
   endfunction
 
@@ -464,6 +498,322 @@ module tb_csr;
     for (int a = INU_REG_GEOM; a < INU_REG_HIST_BASE; a += 4) begin
       if (is_shadowed(a)) expect_rd(12'(a), model[a>>2], what);
     end
+  endtask
+
+  // SETTINGS OF EACH CONSUMER
+  // Each view is built field by field from the register set, by the names of the package
+  // structs, so it does not share the field copies of the RTL.
+  localparam int unsigned ViewW = 2048;
+  typedef logic [ViewW-1:0] view_t;
+  typedef logic [CfgSelN-1:0][CtxW-1:0] sel_t;
+
+  function automatic inu_alloc_cfg_t want_alloc(input inu_cfg_t c);
+    inu_alloc_cfg_t v;
+    v.width   = c.width;
+    v.height  = c.height;
+    v.stagger = c.stagger;
+    return v;
+  endfunction
+
+  function automatic inu_geom_cfg_t want_geom(input inu_cfg_t c);
+    inu_geom_cfg_t v;
+    v.width  = c.width;
+    v.height = c.height;
+    return v;
+  endfunction
+
+  function automatic inu_cond_cfg_t want_cond(input inu_cfg_t c);
+    inu_cond_cfg_t v;
+    v.black_l = c.black_l;
+    v.black_s = c.black_s;
+    v.clip_l  = c.clip_l;
+    v.pwl_l   = c.pwl_l;
+    v.pwl_s   = c.pwl_s;
+    return v;
+  endfunction
+
+  function automatic inu_mrg_cfg_t want_mrg(input inu_cfg_t c);
+    inu_mrg_cfg_t v;
+    v.width = c.width;
+    v.ratio = c.ratio;
+    v.ratio_sq = c.ratio_sq;
+    v.knee = c.knee;
+    v.knee_log2 = c.knee_log2;
+    v.noise_a_l = c.noise_a_l;
+    v.noise_a_s = c.noise_a_s;
+    v.noise_b_l = c.noise_b_l;
+    v.noise_b_s = c.noise_b_s;
+    return v;
+  endfunction
+
+  function automatic inu_ghost_cfg_t want_ghost(input inu_cfg_t c);
+    inu_ghost_cfg_t v;
+    v.ghost_lut = c.ghost_lut;
+    return v;
+  endfunction
+
+  function automatic inu_tnr_cfg_t want_tnr(input inu_cfg_t c, input logic mark);
+    inu_tnr_cfg_t v;
+    v.width = c.width;
+    v.height = c.height;
+    v.tnr_en = c.tnr_en;
+    v.after_enable = mark;
+    v.comp_g = c.comp_g;
+    v.comp_o = c.comp_o;
+    v.comp_c0 = c.comp_c0;
+    v.comp_ginv = c.comp_ginv;
+    v.nr_cknee = c.nr_cknee;
+    v.nr_cslope = c.nr_cslope;
+    v.tnr_dx = c.tnr_dx;
+    v.tnr_dy = c.tnr_dy;
+    v.tnr_scale_lo = c.tnr_scale_lo;
+    v.tnr_scale_hi = c.tnr_scale_hi;
+    v.blend_lut = c.blend_lut;
+    v.ref_base_a = c.ref_base_a;
+    v.ref_base_b = c.ref_base_b;
+    return v;
+  endfunction
+
+  function automatic inu_snr_cfg_t want_snr(input inu_cfg_t c);
+    inu_snr_cfg_t v;
+    v.snr_en = c.snr_en;
+    v.green_odd = c.green_odd;
+    v.comp_o = c.comp_o;
+    v.comp_c0 = c.comp_c0;
+    v.comp_ginv = c.comp_ginv;
+    v.nr_cknee = c.nr_cknee;
+    v.nr_cslope = c.nr_cslope;
+    v.snr_scale_lo = c.snr_scale_lo;
+    v.snr_scale_hi = c.snr_scale_hi;
+    v.snr_sw = c.snr_sw;
+    v.snr_rw = c.snr_rw;
+    return v;
+  endfunction
+
+  function automatic inu_stat_cfg_t want_stat(input inu_cfg_t c);
+    inu_stat_cfg_t v;
+    v.green_odd = c.green_odd;
+    v.hist_offset = c.hist_offset;
+    v.zone_w = c.zone_w;
+    v.zone_h = c.zone_h;
+    return v;
+  endfunction
+
+  function automatic view_t want_view(input int unsigned k, input inu_cfg_t c, input logic mark);
+    case (k)
+      CfgSelCond: return ViewW'(want_cond(c));
+      CfgSelStgRd, CfgSelStgJoin: return ViewW'(want_geom(c));
+      CfgSelMrg: return ViewW'(want_mrg(c));
+      CfgSelGhost: return ViewW'(want_ghost(c));
+      CfgSelTnr: return ViewW'(want_tnr(c, mark));
+      CfgSelSnr: return ViewW'(want_snr(c));
+      CfgSelStat: return ViewW'(want_stat(c));
+      default: return 'x;
+    endcase
+  endfunction
+
+  function automatic view_t got_view(input int unsigned k);
+    case (k)
+      CfgSelCond: return ViewW'(cond_cfg);
+      CfgSelStgRd: return ViewW'(stg_rd_cfg);
+      CfgSelStgJoin: return ViewW'(stg_join_cfg);
+      CfgSelMrg: return ViewW'(mrg_cfg);
+      CfgSelGhost: return ViewW'(ghost_cfg);
+      CfgSelTnr: return ViewW'(tnr_cfg);
+      CfgSelSnr: return ViewW'(snr_cfg);
+      CfgSelStat: return ViewW'(stat_cfg);
+      default: return 'x;
+    endcase
+  endfunction
+
+  function automatic string consumer_name(input int unsigned k);
+    case (k)
+      CfgSelCond: return "inu_rx conditioning";
+      CfgSelStgRd: return "inu_stg ring reader";
+      CfgSelStgJoin: return "inu_stg join";
+      CfgSelMrg: return "inu_mrg";
+      CfgSelGhost: return "inu_mrg ghost table";
+      CfgSelTnr: return "inu_tnr";
+      CfgSelSnr: return "inu_snr";
+      CfgSelStat: return "inu_stat";
+      default: return "no consumer";
+    endcase
+  endfunction
+
+  task automatic check_mark(input int unsigned c, input logic mark, input string what);
+    logic got;
+    got = tnr_cfg.after_enable;
+    if (got !== mark)
+      fail($sformatf(
+           "%s: inu_tnr after_enable of context %0d is %b, expected %b", what, c, got, mark));
+  endtask
+
+  // Every consumer's struct against the context that its select names
+  task automatic check_views(input sel_t sel, input inu_cfg_t sets[CtxN],
+                             input logic [CtxN-1:0] marks, input string what);
+    for (int k = 0; k < CfgSelN; k++) begin
+      int unsigned c;
+      view_t got;
+      view_t want;
+      int bit_at;
+      string name;
+      c = int'(sel[k]);
+      if (k == CfgSelTnr) check_mark(c, marks[c], what);
+      got  = got_view(k);
+      want = want_view(k, sets[c], marks[c]);
+      if (got !== want) begin
+        bit_at = 0;
+        while (got[bit_at] === want[bit_at]) bit_at++;
+        name = consumer_name(k);
+        fail($sformatf("%s: %s settings do not show context %0d (bit %0d)", what, name, c, bit_at));
+      end
+    end
+  endtask
+
+  function automatic sel_t spread(input int unsigned first, input int unsigned step);
+    sel_t sel;
+    for (int k = 0; k < CfgSelN; k++) sel[k] = CtxW'((first + step * k) % CtxN);
+    return sel;
+  endfunction
+
+  // SETTINGS MONITOR
+  // The contexts are rebuilt from the APB writes, the grants, the holds and the rise of ENABLE
+  // as the interface note states them, and every struct is compared in every cycle with the
+  // context that its select named in the cycle before.
+  logic sel_random = 1'b1;
+  words_t monitor_words;
+  inu_cfg_t monitor_pending;
+  inu_cfg_t monitor_committed;
+  inu_cfg_t monitor_ctx[CtxN];
+  logic [CtxN-1:0] monitor_mark;
+  logic [CtxN-1:0][HoldN-1:0] monitor_hold;
+  logic monitor_apply;
+  logic monitor_enable;
+  logic monitor_rise;  // ENABLE set and no context granted since
+  sel_t monitor_sel;
+  logic monitor_ready = 1'b0;
+  view_t monitor_last[CfgSelN];
+  logic monitor_last_mark;
+  int unsigned monitor_cycles = 0;
+  int unsigned monitor_changes[CfgSelN];
+  int unsigned monitor_mark_changes = 0;
+  int unsigned monitor_grants = 0;
+  int unsigned monitor_marked = 0;
+
+  initial for (int k = 0; k < CfgSelN; k++) monitor_changes[k] = 0;
+
+  always @(negedge clk) begin
+    if (sel_random) begin
+      for (int k = 0; k < CfgSelN; k++) begin
+        if ($urandom_range(0, 1) == 0) cfg_sel[k] = CtxW'($urandom_range(0, CtxN - 1));
+      end
+    end
+  end
+
+  task automatic monitor_reset();
+    for (int w = 0; w < 1024; w++) monitor_words[w] = reset_of(4 * w);
+    monitor_pending   = cfg_of(monitor_words);
+    monitor_committed = monitor_pending;
+    for (int c = 0; c < CtxN; c++) monitor_ctx[c] = monitor_pending;
+    monitor_mark = '0;
+    monitor_hold = '0;
+    monitor_apply = 1'b0;
+    monitor_enable = 1'b0;
+    monitor_rise = 1'b0;
+    monitor_sel = '0;
+  endtask
+
+  // One rising edge, from the ports of the cycle before it
+  task automatic monitor_step();
+    logic any_free;
+    logic grant;
+    int unsigned idx;
+    int unsigned a;
+    logic [31:0] bm;
+    view_t want;
+
+    // structs of this cycle
+    check_views(monitor_sel, monitor_ctx, monitor_mark, "settings monitor");
+    for (int k = 0; k < CfgSelN; k++) begin
+      want = want_view(k, monitor_ctx[monitor_sel[k]], monitor_mark[monitor_sel[k]]);
+      if (monitor_cycles > 0 && want !== monitor_last[k]) monitor_changes[k]++;
+      monitor_last[k] = want;
+    end
+    if (monitor_cycles > 0 && monitor_mark[monitor_sel[CfgSelTnr]] !== monitor_last_mark)
+      monitor_mark_changes++;
+    monitor_last_mark = monitor_mark[monitor_sel[CfgSelTnr]];
+    monitor_cycles++;
+
+    // grant port
+    any_free = 1'b0;
+    for (int c = 0; c < CtxN; c++) if (monitor_hold[c] == '0) any_free = 1'b1;
+    check(ctx_alloc_ok === any_free, "settings monitor: a context is free");
+    check(alloc_cfg === want_alloc(monitor_apply ? monitor_pending : monitor_committed),
+          "settings monitor: inu_rx ingress settings of a grant in this cycle");
+
+    // start of frame
+    grant = ctx_alloc && any_free;
+    idx   = int'(ctx_alloc_idx);
+    if (grant) begin
+      check(idx < CtxN && monitor_hold[idx] == '0, "settings monitor: grant of a free context");
+      if (monitor_apply) monitor_committed = monitor_pending;
+      monitor_apply = 1'b0;
+      monitor_ctx[idx] = monitor_committed;
+      monitor_mark[idx] = monitor_rise;
+      monitor_rise = 1'b0;
+      monitor_grants++;
+      if (monitor_mark[idx]) monitor_marked++;
+    end
+
+    // holds
+    for (int c = 0; c < CtxN; c++) begin
+      for (int h = 0; h < HoldN; h++) begin
+        if (hold_rel[h] && hold_rel_ctx[h] == CtxW'(c)) monitor_hold[c][h] = 1'b0;
+      end
+      if (ctx_drop && ctx_drop_idx == CtxW'(c)) monitor_hold[c] = '0;
+    end
+    if (grant) monitor_hold[idx] = '1;
+
+    // APB write in its last access cycle, after the copy of the pending set
+    if (psel && penable && pwrite && pready) begin
+      a  = {20'd0, paddr[11:2], 2'b00};
+      bm = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+      if (a == INU_REG_CTRL && pstrb[0]) begin
+        if ((pwdata & INU_CTRL_APPLY_MASK) != 0) monitor_apply = 1'b1;
+        if ((pwdata & INU_CTRL_ENABLE_MASK) != 0 && !monitor_enable) monitor_rise = 1'b1;
+        monitor_enable = (pwdata & INU_CTRL_ENABLE_MASK) != 0;
+      end else if (is_shadowed(a)) begin
+        monitor_words[a>>2] = ((monitor_words[a>>2] & ~bm) | (pwdata & bm)) & rw_mask(a);
+        monitor_pending = cfg_of(monitor_words);
+      end
+    end
+
+    monitor_sel = cfg_sel;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      monitor_reset();
+      monitor_ready = 1'b1;
+    end else if (monitor_ready) begin
+      monitor_step();
+    end
+  end
+
+  // The monitor must have seen every struct change and the mark come and go.
+  task automatic check_monitor();
+    $display("tb_csr: settings monitor %0d cycles, %0d grants, %0d marked, %0d mark changes",
+             monitor_cycles, monitor_grants, monitor_marked, monitor_mark_changes);
+    for (int k = 0; k < CfgSelN; k++) begin
+      string name;
+      name = consumer_name(k);
+      $display("tb_csr: %s settings changed in %0d cycles", name, monitor_changes[k]);
+      check(monitor_changes[k] >= MinChanges, $sformatf(
+            "settings monitor saw %s settings change in %0d cycles only", name, monitor_changes[k]
+            ));
+    end
+    check(monitor_mark_changes >= MinChanges, "settings monitor saw too few changes of the mark");
+    check(monitor_marked >= 20, "settings monitor saw too few marked grants");
   endtask
 
   // TESTS
@@ -986,6 +1336,290 @@ module tb_csr;
     check(ctx_alloc_ok && ctx_alloc_idx == 0, "contexts free after reset");
   endtask
 
+  // Moves every select at once and checks the structs in the cycle of the move, where they
+  // must still show the old contexts, and in the cycle after it.
+  task automatic move_selects(input sel_t sel, input inu_cfg_t sets[CtxN],
+                              input logic [CtxN-1:0] marks, input string what);
+    sel_t old;
+    @(negedge clk);
+    old = cfg_sel;
+    cfg_sel = sel;
+    check_views(old, sets, marks, {what, ", select not yet registered"});
+    @(negedge clk);
+    check_views(sel, sets, marks, what);
+  endtask
+
+  // Every consumer on every context, and the consumers spread over the three contexts
+  task automatic sweep_selects(input inu_cfg_t sets[CtxN], input logic [CtxN-1:0] marks,
+                               input string what);
+    for (int step = 0; step < CtxN; step++) begin
+      for (int first = 0; first < CtxN; first++) begin
+        move_selects(spread(first, step), sets, marks, $sformatf(
+                     "%s, selects %0d + %0d k", what, first, step));
+      end
+    end
+  endtask
+
+  task automatic test_consumer_views();
+    inu_cfg_t sets[CtxN];
+    inu_cfg_t committed;
+    logic [CtxN-1:0] marks;
+    logic [31:0] knee_new;
+    int idx;
+    do_reset(2);
+    sel_random = 1'b0;
+    model_reset();
+    marks = '0;
+
+    // three frames, each with its own settings
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
+    for (int n = 0; n < CtxN; n++) begin
+      random_pending();
+      wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
+      idx = int'(ctx_alloc_idx);
+      pulse_alloc();
+      sets[idx]  = expected_cfg();
+      marks[idx] = (n == 0);
+    end
+    committed = expected_cfg();
+    check(!ctx_alloc_ok, "three frames hold the three contexts");
+    for (int k = 0; k < CfgSelN; k++) begin
+      for (int c = 0; c < CtxN; c++) begin
+        int unsigned next;
+        next = (c + 1) % CtxN;
+        check(want_view(k, sets[c], marks[c]) != want_view(k, sets[next], marks[next]), $sformatf(
+              "%s settings differ between contexts", consumer_name(k)));
+      end
+    end
+    sweep_selects(sets, marks, "three contexts");
+
+    // APPLY while every context is held, and a start of frame refused for want of a context
+    random_pending();
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
+    pulse_alloc();
+    repeat (3) @(negedge clk);
+    check_views(cfg_sel, sets, marks, "APPLY while every context is held");
+    expect_rd(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK,
+              "APPLY waits for a free context");
+
+    // the frame of context 1 ends, and the next start of frame commits into it under selects
+    // that still name it
+    pulse_rel(HoldOut, 1);
+    pulse_rel(HoldRef, 1);
+    check_views(cfg_sel, sets, marks, "context free, contents kept");
+    idx = int'(ctx_alloc_idx);
+    check(ctx_alloc_ok && idx == 1, "context 1 is the free one");
+    pulse_alloc();
+    committed  = expected_cfg();
+    sets[idx]  = committed;
+    marks[idx] = 1'b0;
+    check_views(cfg_sel, sets, marks, "context taken again with APPLY, selects unchanged");
+    sweep_selects(sets, marks, "after APPLY");
+
+    // without APPLY a start of frame takes the committed set, not the pending writes since
+    random_pending();
+    pulse_drop(2);
+    idx = int'(ctx_alloc_idx);
+    pulse_alloc();
+    sets[idx]  = committed;
+    marks[idx] = 1'b0;
+    sweep_selects(sets, marks, "start of frame without APPLY");
+
+    // APPLY and a pending write in the cycle of the start of frame
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
+    committed = expected_cfg();
+    pulse_drop(0);
+    idx = int'(ctx_alloc_idx);
+    knee_new = (mw(INU_REG_KNEE) ^ 32'h0003_0A5A) & (INU_KNEE_MASK | INU_KNEE_LOG2_MASK);
+    side_alloc = 1'b1;
+    wr(12'(INU_REG_KNEE), knee_new);
+    model[INU_REG_KNEE>>2] = knee_new;
+    sets[idx] = committed;
+    marks[idx] = 1'b0;
+    sweep_selects(sets, marks, "commit with a write of the same cycle");
+
+    // a select that moves to a context in the cycle of its grant
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
+    committed = expected_cfg();
+    pulse_drop(1);
+    idx = int'(ctx_alloc_idx);
+    @(negedge clk);
+    ctx_alloc = 1'b1;
+    cfg_sel   = spread(idx, 0);
+    @(negedge clk);
+    ctx_alloc  = 1'b0;
+    sets[idx]  = committed;
+    marks[idx] = 1'b0;
+    check_views(cfg_sel, sets, marks, "select and grant in one cycle");
+    sweep_selects(sets, marks, "select and grant in one cycle");
+
+    for (int c = 0; c < CtxN; c++) pulse_drop(c);
+    sel_random = 1'b1;
+  endtask
+
+  // The inu_tnr select named on each context in turn
+  task automatic check_marks(input logic [CtxN-1:0] marks, input string what);
+    for (int c = 0; c < CtxN; c++) begin
+      @(negedge clk);
+      cfg_sel[CfgSelTnr] = CtxW'(c);
+      @(negedge clk);
+      check_mark(c, marks[c], what);
+    end
+  endtask
+
+  task automatic grant_marked(input logic mark, inout logic [CtxN-1:0] marks,
+                              inout logic [CtxN-1:0] busy);
+    int idx;
+    check(ctx_alloc_ok, "a context is free for the mark test");
+    idx = int'(ctx_alloc_idx);
+    pulse_alloc();
+    marks[idx] = mark;
+    busy[idx]  = 1'b1;
+  endtask
+
+  // Ends the frame of a busy context whose mark is as given
+  task automatic end_frame(input logic mark, input logic [CtxN-1:0] marks,
+                           inout logic [CtxN-1:0] busy);
+    for (int c = 0; c < CtxN; c++) begin
+      if (busy[c] && marks[c] == mark) begin
+        pulse_drop(c);
+        busy[c] = 1'b0;
+        return;
+      end
+    end
+    fail("no busy context to end in the mark test");
+  endtask
+
+  task automatic test_after_enable();
+    logic [CtxN-1:0] marks;
+    logic [CtxN-1:0] busy;
+    int idx;
+    do_reset(2);
+    sel_random = 1'b0;
+    cfg_sel = '0;
+    marks = '0;
+    busy = '0;
+
+    // before any ENABLE, then the first and second frame after it
+    grant_marked(1'b0, marks, busy);
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
+    grant_marked(1'b1, marks, busy);
+    grant_marked(1'b0, marks, busy);
+    check_marks(marks, "first start of frame after ENABLE");
+
+    // a context taken again loses its mark
+    end_frame(1'b1, marks, busy);
+    grant_marked(1'b0, marks, busy);
+    check_marks(marks, "marked context taken again");
+
+    // ENABLE cleared and set twice before the next start of frame, then written 1 again
+    wr(12'(INU_REG_CTRL), 32'h0);
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
+    wr(12'(INU_REG_CTRL), 32'h0);
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
+    end_frame(1'b0, marks, busy);
+    grant_marked(1'b1, marks, busy);
+    check_marks(marks, "ENABLE set twice, one mark");
+
+    // a rise while every context is held marks the first start of frame that gets one
+    wr(12'(INU_REG_CTRL), 32'h0);
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
+    check(!ctx_alloc_ok, "every context held");
+    pulse_alloc();
+    check_marks(marks, "start of frame refused");
+    end_frame(1'b0, marks, busy);
+    grant_marked(1'b1, marks, busy);
+    check_marks(marks, "first start of frame with a free context");
+
+    // ENABLE set by the write in the cycle of a start of frame, which still sees it clear, so
+    // the mark goes to the next one
+    wr(12'(INU_REG_CTRL), 32'h0);
+    end_frame(1'b1, marks, busy);
+    idx = int'(ctx_alloc_idx);
+    side_alloc = 1'b1;
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
+    marks[idx] = 1'b0;
+    busy[idx]  = 1'b1;
+    end_frame(1'b1, marks, busy);
+    grant_marked(1'b1, marks, busy);
+    check_marks(marks, "ENABLE written in the cycle of a start of frame");
+
+    // a reset drops a mark that waits for its start of frame
+    wr(12'(INU_REG_CTRL), 32'h0);
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
+    do_reset(2);
+    marks = '0;
+    busy  = '0;
+    check_marks(marks, "marks after reset");
+    grant_marked(1'b0, marks, busy);
+    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
+    grant_marked(1'b1, marks, busy);
+    check_marks(marks, "first start of frame after reset and ENABLE");
+
+    for (int c = 0; c < CtxN; c++) if (busy[c]) pulse_drop(c);
+    sel_random = 1'b1;
+  endtask
+
+  // RANDOM TRAFFIC ON THE SETTINGS
+  // Writes, APPLY, ENABLE, grants, holds, drops and resets at random, checked by the monitor.
+  task automatic random_sideband(input int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      ctx_alloc = ($urandom_range(0, 2) == 0);
+      hold_rel  = '0;
+      ctx_drop  = 1'b0;
+      for (int h = 0; h < HoldN; h++) begin
+        int unsigned c = $urandom_range(0, CtxN - 1);
+        if (monitor_hold[c][h] && $urandom_range(0, 1) == 0) begin
+          hold_rel[h] = 1'b1;
+          hold_rel_ctx[h] = CtxW'(c);
+        end
+      end
+      begin
+        int unsigned c = $urandom_range(0, CtxN - 1);
+        if (monitor_hold[c] != '0 && $urandom_range(0, 5) == 0) begin
+          ctx_drop = 1'b1;
+          ctx_drop_idx = CtxW'(c);
+        end
+      end
+    end
+    @(negedge clk);
+    ctx_alloc = 1'b0;
+    hold_rel  = '0;
+    ctx_drop  = 1'b0;
+  endtask
+
+  task automatic test_settings_random(input int unsigned steps);
+    do_reset(2);
+    sel_random = 1'b1;
+    for (int unsigned s = 0; s < steps; s++) begin
+      int unsigned pick = $urandom_range(0, 99);
+      if (pick < 35) begin
+        int unsigned a;
+        int unsigned words;
+        // half of the writes go to the single registers, which most views read
+        words = ($urandom_range(0, 1) == 0) ?
+            (INU_REG_ZONE - INU_REG_GEOM) / 4 + 1 : (INU_REG_HIST_BASE - INU_REG_GEOM) / 4;
+        a = 0;
+        while (!is_shadowed(a)) a = INU_REG_GEOM + 4 * $urandom_range(0, words - 1);
+        side_alloc = ($urandom_range(0, 3) == 0);
+        wr(12'(a), $urandom(), 4'($urandom()));
+      end else if (pick < 50) begin
+        logic [31:0] ctrl;
+        ctrl = 32'($urandom_range(0, 3)) & (INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
+        side_alloc = ($urandom_range(0, 2) == 0);
+        wr(12'(INU_REG_CTRL), ctrl, ($urandom_range(0, 3) == 0) ? 4'b1110 : 4'b1111);
+      end else if (pick < 90) begin
+        random_sideband($urandom_range(1, 8));
+      end else if (pick < 99) begin
+        repeat ($urandom_range(1, 4)) @(negedge clk);
+      end else begin
+        do_reset($urandom_range(1, 3));
+      end
+    end
+  endtask
+
   initial begin
     $display("tb_csr: MAX_WIDTH %0d IN_BITS %0d", MaxWidth, InBits);
     repeat (3) @(negedge clk);
@@ -1001,6 +1635,10 @@ module tb_csr;
     test_window();
     test_back_to_back();
     test_reset_mid_read();
+    test_consumer_views();
+    test_after_enable();
+    test_settings_random(4000);
+    check_monitor();
     $display("TEST PASSED");
     $finish;
   end
