@@ -36,7 +36,6 @@ Weaknesses
 
 - The cover statement ``cover_clear_kill`` of ``inu_stat_zone`` (a zone update killed by the clear of its bank) is hit by no unit or top-level test, so ``make coverage`` reports 15 of 16 RTL cover statements hit.
 - A short start of frame in the cycle after a long start of frame whose beat was dropped takes the dropped frame's context (interface note, Errors). Only the ``inu_rx`` unit test reaches it. The reference model does not follow it and no top-level case runs it.
-- The ``inu_csr`` unit test does not look at the settings outputs of the consumers or at the mark of the first frame after ``ENABLE``. Both are checked only through the top-level cases (``regs_b2b`` and the review cases of the settings distribution, and ``enable_clear_lead``, ``enable_clear_joined`` and ``enable_clear_ref``).
 - ``inu_tnr`` moves its select only after its blend pipeline has drained. A fault that moves it early is caught by the ``inu_tnr`` unit test but by no top-level case, because no case brings the next frame, with other compander settings, while the previous frame's tail is still in that pipeline.
 - The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx`` and asserted for every slot in ``inu_stg_queue`` in every simulation (formal verification note, Helper invariants of ``inu_stg_queue``), but not proved, so traffic that no test drives could still break them. Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
 - While a ring burst waits for its write data, ``inu_mem`` issues no new read. A memory too slow for the input rate can therefore hold reads back for as long as it stays slow. Reads then wait, and the short FIFO absorbs the delay.

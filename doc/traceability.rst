@@ -94,7 +94,7 @@ Function
      - met
    * - The filter bypasses the first frame after enable and the frame after a bad frame.
      - Datapath: Temporal filter
-     - ``tnr_bypass``, ``width_change``, ``reset_mid_tnr``, ``unit/tnr``, cover points ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``.
+     - ``tnr_bypass``, ``width_change``, ``reset_mid_tnr``, ``unit/tnr``, ``unit/csr`` (the first context granted after ``ENABLE`` rises carries the mark, a context taken again loses it, and a reset clears a mark that waits), cover points ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``.
      -
      - met
    * - 5x5 same-colour spatial filter with range weights from the noise model.
@@ -228,7 +228,7 @@ Verification
      - met. Read once is checked by assertions, the memory model and ``make model``, not by the queue proof, whose harness assumes it
    * - Shadowed registers change only at start of frame.
      - Interface: Configuration and shadowing
-     - ``unit/csr`` (a context takes the last committed settings and changes only at an allocation), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact). Assertions ``committed_only_at_commit`` and ``commit_takes_pending`` of ``inu_csr_cfg``, ``commit_at_start_of_frame``, ``apply_taken_at_start_of_frame``, ``ctx_only_at_grant`` and ``ctx_stable_while_held`` of ``inu_csr``, on in every case.
+     - ``unit/csr`` (a context takes the last committed settings and changes only at an allocation, and every consumer's settings struct shows in every cycle the context that its select named in the cycle before, checked against contexts rebuilt from the register writes), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact). Assertions ``committed_only_at_commit`` and ``commit_takes_pending`` of ``inu_csr_cfg``, ``commit_at_start_of_frame``, ``apply_taken_at_start_of_frame``, ``ctx_only_at_grant`` and ``ctx_stable_while_held`` of ``inu_csr``, on in every case.
      -
      - met
    * - Corner cases: stagger 0 and 64.
