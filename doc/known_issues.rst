@@ -9,6 +9,11 @@ Targets
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
+Failing tests
+-------------
+
+- ``enable_clear_cut_short`` fails at its poll after frame 2. Frame 1 is cut after 5 short lines and 11 beats, and frame 2's short start of frame arrives while ``ENABLE`` is clear. The interface note makes that start of frame end frame 1 (Configuration and shadowing), but frame 1 stops at the output after 105 of its 192 beats (the spatial filter is two lines behind), and ``FRAME_STATUS`` stays at one frame until the poll times out after 400,000 cycles. Without the poll (run outside the suite) frame 1 ends at cycle 6,118, 201 cycles after the next short start of frame, which is taken with ``ENABLE`` set, instead of after frame 2's short start of frame at cycle 3,023, and every beat, DRAM byte and counter matches the model. With ``ENABLE`` left clear the frame would never leave. A long start of frame that arrives while ``ENABLE`` is clear follows the note (``enable_clear_cut_long``, ``enable_clear_unpaired``).
+
 Layout and gate-level check
 ---------------------------
 
@@ -61,5 +66,5 @@ Weaknesses
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
 - The context budget of the interface note (Configuration and shadowing) is an upper bound. In ``ctx_stall_limit`` (64 x 8 frames, stagger 3, 150-cycle lines, 1,300-cycle period) the stated limit is 450 cycles, while a frame was held about 2,630 cycles without a stall and 2,700 with it, against 3,900. ``ctx_stall_past`` stalls the output for 2,600 cycles, which is long enough that the loss of a frame follows from the interface rules alone, because the end of frame cannot leave before the ring read of the frame's last long line. That stall is longer than the 512 cycles of the Input stream section, which the short FIFO takes at 64-pixel lines without overflow. Stalls between the two may or may not lose a frame, depending on latency, and no case runs them. The model follows the lost frame only because the case names it (``no_context``).
-- A start of frame that arrives while ``ENABLE`` is clear in the middle of a frame of its exposure is not run. The interface note makes it end that frame.
+- The model ends the frame in progress at a start of frame that finds no free context, and releases a cut long frame without a partner there, as at a start of frame that arrives while ``ENABLE`` is clear. No case cuts a frame with such a start of frame.
 - ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.

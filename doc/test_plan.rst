@@ -49,8 +49,8 @@ Features and cases
    * - Settings of the previous frame still in use at a frame start: a mid-line cut followed by a ``WIDTH`` change, reference writes of a frame whose successor has moved ``WIDTH`` and both bases, statistics settings on frames that queue at the merge, merge settings on frames whose first beat meets the previous frame's last beats at the merge's input, ``APPLY`` between the two starts of frame of one frame, and frames that each find every context free (before and after a reset)
      - ``cut_width_change``, ``ref_settings_b2b``, ``stats_settings_b2b``, ``mrg_settings_b2b`` (64x8 frames on dense timing with the output ready in 50% of the cycles, ``RATIO``, ``KNEE`` and ``KNEE_LOG2`` changed on each, four of six without a long exposure so that they queue right behind the frame before, and the last long pixels of the other two on the knee ramp. It reaches the cover statement ``frame_start_waits`` of ``inu_mrg``), ``apply_between_sof``, ``snr_weights_sparse``
      -
-   * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame
-     - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``
+   * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame, and starts of frame that arrive while it is clear and end a cut long frame with a partner (``enable_clear_cut_long``), one without (``enable_clear_unpaired``) or a cut short frame (``enable_clear_cut_short``), each with a poll that the cut frame has left before ``ENABLE`` is set again
+     - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``, ``enable_clear_cut_long``, ``enable_clear_unpaired``, ``enable_clear_cut_short``
      -
    * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``)
      - ``ctx_stall_limit``, ``ctx_stall_past``

@@ -310,7 +310,7 @@ class Builder:
             if take_short and "stall" in fr and fr["stall"].get("line", 0) == n:
                 self.cmds.append(("T", int(fr["stall"]["cycles"])))
             if take_short and n > 0:
-                self.run_actions([a for a in fr.get("during", []) if a["line"] == n])
+                self.run_actions([a for a in fr.get("during", []) if a["line"] == n], f)
 
             # line timing
             if line_cycles:
@@ -474,13 +474,16 @@ class Builder:
 
     def after_short(self, f, fr):
         self.idle(fr.get("gap_after", 0))
-        self.run_actions(fr.get("after", []))
+        self.run_actions(fr.get("after", []), f)
 
-    def run_actions(self, actions):
+    def run_actions(self, actions, frame):
         for action in actions:
             kind = action["kind"]
             if kind == "stats":
                 self.stats_check(action)
+            elif kind == "poll":
+                self.idle(action.get("wait", 0))
+                self.snapshot("poll", action)
             elif kind == "lock":
                 self.idle(action.get("wait", 0))
                 self.snapshot("poll", action)

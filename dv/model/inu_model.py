@@ -214,7 +214,10 @@ class Model:
     def beat(self, dest, d0, d1, sof, last, tag=None):
         ex = self.ex[dest]
         if sof:
+            # A start of frame that is then discarded still ends the frame in progress
             self.end_frame(dest)
+            if dest == LONG:
+                self.release_unpaired()
             if not self.enable or self.no_context(dest, tag):
                 ex.state = "idle"
                 return
@@ -348,14 +351,15 @@ class Model:
                 self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
             ex.state = "drop"
 
+    def release_unpaired(self):
+        """An unpaired long frame that a long start of frame cuts can never pair, because only the
+        frame in progress can."""
+        for lf in self.longs:
+            if not lf.paired and not lf.released:
+                self.release(lf)
+
     def start_frame(self, dest, tag):
         ex = self.ex[dest]
-        if dest == LONG:
-            # An unpaired long frame that this start of frame cuts can never pair, because only
-            # the frame in progress can.
-            for lf in self.longs:
-                if not lf.paired and not lf.released:
-                    self.release(lf)
         ex.state = "frame"
         ex.line = []
         if dest == LONG:

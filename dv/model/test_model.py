@@ -295,6 +295,40 @@ def test_enable_mid_frame():
     assert [lf.ctx.fresh for lf in m.longs[-2:]] == [True, False]
 
 
+def test_disabled_start_of_frame():
+    m = small_model(2)
+    missing, geom_l, geom_s = (regs.ERR_BIT[k] for k in ("MISSING", "GEOM_L", "GEOM_S"))
+
+    def line(dest, sof, value, beats=32):
+        for k in range(beats):
+            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), 0)
+
+    # a long frame without a partner, cut by a long start of frame while disabled, is released
+    for y in range(3):
+        line(im.LONG, y == 0, 100)
+    m.apb_write(regs.ADDR["CTRL"], 0)
+    line(im.LONG, True, 100)
+    assert m.err_cnt[missing] == 1 and m.err_cnt[geom_l] == 1
+    m.apb_write(regs.ADDR["CTRL"], 1)
+    for y in range(8):
+        line(im.SHORT, y == 0, 25)
+    assert len(m.outputs) == 1 and m.err_cnt[missing] == 2
+    assert np.all(m.outputs[0].data == (25 * 16 * 256 + 128) >> 8)
+
+    # a short frame cut in the middle of a line by a short start of frame while disabled is sent
+    for y in range(2):
+        line(im.LONG, y == 0, 100)
+    for y in range(3):
+        line(im.SHORT, y == 0, 25)
+        line(im.LONG, False, 100)
+    for y in range(3):
+        line(im.LONG, False, 100)
+    line(im.SHORT, False, 25, beats=5)
+    m.apb_write(regs.ADDR["CTRL"], 0)
+    line(im.SHORT, True, 25)
+    assert len(m.outputs) == 2 and len(m.outputs[1].data) == 4 and m.err_cnt[geom_s] == 1
+
+
 def test_float_model():
     comp = (128, 16, 4, 131072)
     x = np.linspace(0, (1 << 20) - 1, 1000)
