@@ -142,6 +142,7 @@ class Model:
         self.dram = []  # ring lines and reference rows in the order the block must write them
         self.drops = {}  # (exposure, frame tag) -> (line, beat) of every beat that found no room
         self.taken = [0, 0]  # beats of each exposure that entered a line
+        self.join_ends = []  # short frames whose long frame a named join end released
 
     # RESET
     # Everything but the record of past outputs returns to its reset state. Frames whose short
@@ -151,10 +152,12 @@ class Model:
         if self.ex[SHORT].frame is not None and self.ex[SHORT].state != "idle" \
                 and self.ex[SHORT].frame.tag not in cut and not self.ex[SHORT].frame.ended:
             cut.append(self.ex[SHORT].frame.tag)
-        keep = (self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram)
+        keep = (self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram,
+                self.join_ends)
         drops = self.drops
         Model.__init__(self, self.max_width, self.in_bits, self.max_stagger)
-        self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram = keep
+        (self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram,
+         self.join_ends) = keep
         self.drops = drops
         self.resets.append((len(self.outputs), cut))
         self.dram.append(("Z",))
@@ -201,6 +204,8 @@ class Model:
             self.beat(*ev[1:])
         elif kind == "W":
             self.apb_write(ev[1], ev[2])
+        elif kind == "FAULT" and ev[2] == "join_end":
+            self.join_end(ev[1])
         elif kind == "FAULT":
             self.mem_faults.setdefault(ev[1], []).append(ev[2:])
         elif kind == "Z":
@@ -319,6 +324,27 @@ class Model:
             self.drain()
         elif dest == LONG and not f.paired and len(f.lines) > f.stagger + 2:
             self.release(f)
+
+    # EARLY END
+    # A short frame that ended early releases its long frame when the join reaches the end of the
+    # short frame. Long lines received before that go to the ring, and later ones are discarded.
+    # The model has no timing, so the case names the point. Where a case names none, the join is
+    # taken to finish after the long frame has ended.
+    def join_end(self, tag):
+        sf = next((s for s in self.shorts if s.tag == tag), None)
+        if sf is None or not sf.ended or sf.partner is None or sf.partner.closed:
+            return
+        lf = sf.partner
+        lf.closed = True
+        self.join_ends.append(tag)
+        ex = self.ex[LONG]
+        if ex.frame is lf and ex.state == "frame":
+            if ex.line and not ex.skip_to_last:
+                self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
+            ex.line = []
+            ex.skip_to_last = False
+            ex.state = "drop"
+        self.drain()
 
     def end_frame(self, dest):
         ex = self.ex[dest]

@@ -329,6 +329,37 @@ def test_disabled_start_of_frame():
     assert len(m.outputs) == 2 and len(m.outputs[1].data) == 4 and m.err_cnt[geom_s] == 1
 
 
+def test_join_end():
+    m = small_model(2)
+    ring = lambda: sum(1 for r in m.dram if r[0].startswith("ring"))  # noqa: E731
+
+    def line(dest, sof, value, tag):
+        for k in range(32):
+            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), tag)
+
+    for y in range(2):
+        line(im.LONG, y == 0, 100, 0)
+    for y in range(3):
+        line(im.SHORT, y == 0, 25, 0)
+        line(im.LONG, False, 100, 0)
+    m.run_one(("FAULT", 0, "join_end", 0, 0))
+    assert m.join_ends == [] and not m.outputs
+
+    # a short start of frame cuts frame 0, which leaves once the join has finished it
+    line(im.SHORT, True, 25, 1)
+    line(im.LONG, False, 100, 0)
+    assert not m.outputs and ring() == 6
+    m.run_one(("FAULT", 0, "join_end", 0, 0))
+    assert m.join_ends == [0] and len(m.outputs) == 1 and len(m.outputs[0].data) == 3
+
+    # later long lines of frame 0 are discarded, and the next long frame goes to the ring
+    line(im.LONG, False, 100, 0)
+    line(im.LONG, False, 100, 0)
+    assert ring() == 6
+    line(im.LONG, True, 100, 2)
+    assert ring() == 7 and m.err_cnt[regs.ERR_BIT["GEOM_L"]] == 0
+
+
 def test_float_model():
     comp = (128, 16, 4, 131072)
     x = np.linspace(0, (1 << 20) - 1, 1000)
