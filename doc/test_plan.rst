@@ -49,14 +49,14 @@ Features and cases
    * - Settings of the previous frame still in use at a frame start: a mid-line cut followed by a ``WIDTH`` change, reference writes of a frame whose successor has moved ``WIDTH`` and both bases, statistics settings on frames that queue at the merge, merge settings on frames whose first beat meets the previous frame's last beats at the merge's input, temporal filter and compander settings on frames whose first beat reaches the filter while the previous frame's last pixels are still being blended, ``APPLY`` between the two starts of frame of one frame, and frames that each find every context free (before and after a reset)
      - ``cut_width_change``, ``ref_settings_b2b``, ``stats_settings_b2b``, ``mrg_settings_b2b`` (64x8 frames on dense timing with the output ready in 50% of the cycles, ``RATIO``, ``KNEE`` and ``KNEE_LOG2`` changed on each, four of six without a long exposure so that they queue right behind the frame before, and the last long pixels of the other two on the knee ramp. It reaches the cover statement ``frame_start_waits`` of ``inu_mrg``), ``tnr_settings_b2b`` (four 64x8 frames with the temporal filter on and the output always ready, the compander, ``TNR_SCALE``, ``NR_SEL`` and ``BLEND_LUT`` changed on each and the offset on two. The third and fourth frames have no long exposure, so their first beats queue right behind the frame before, and the third frame's settings are applied between the second frame's two starts of frame, so its first beat arrives in the cycle after that frame's last one. A copy of the RTL in which ``inu_tnr`` moves its select without waiting for the drain fails on the assertion ``select_held_until_drained``, and with that assertion removed at output frame 1, line 7), ``apply_between_sof``, ``snr_weights_sparse``
      -
-   * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame
-     - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``
+   * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame, and starts of frame that arrive while it is clear and end a cut long frame with a partner (``enable_clear_cut_long``), one without (``enable_clear_unpaired``) or a cut short frame (``enable_clear_cut_short``), each with a poll that the cut frame has left before ``ENABLE`` is set again
+     - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``, ``enable_clear_cut_long``, ``enable_clear_unpaired``, ``enable_clear_cut_short``
      -
    * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``)
      - ``ctx_stall_limit``, ``ctx_stall_past``
      -
    * - Geometry errors, cut and missing frames
-     - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``snr_one_row`` (frames cut to one line with the spatial filter on), ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
+     - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``snr_one_row`` (frames cut to one line with the spatial filter on), ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``cut_long_lead`` (a short frame cut at line 11 while its long frame, 8 lines ahead, still arrives, so that the long lines after the join has finished it are discarded), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
      - ``frame_cut_then_good``
    * - Ring slots and contexts of unpaired long frames: releases back to back and mixed with paired, cut and short-only frames, at stagger 2, 8, 16 and 64, with the memory at 1 µs, stalled to 5% or with 6,000-cycle reads, each case ending with two tall frames so that a range left unfreed overflows the ring
      - ``release_unpaired_burst``, ``release_unpaired_mix``, ``release_unpaired_s64``, ``release_unpaired_stall``, ``release_cut_slow_read``
@@ -77,7 +77,7 @@ Features and cases
      - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
    * - Overflow of the short FIFO and recovery
-     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it)
+     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines, whose later lines must then be discarded)
      - ``overflow_recovered``
    * - Reset under traffic and the first cycle after it
      - ``reset_mid_frame`` (plain path, stagger 8), ``reset_mid_tnr`` (temporal and spatial filters on)

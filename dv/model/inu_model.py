@@ -144,6 +144,7 @@ class Model:
         self.taken = [0, 0]  # beats of each exposure that entered a line
         self.lost = None  # long frame whose start of frame was the beat before and was dropped, lines
         self.frame_status_late = 0
+        self.join_ends = []  # short frames whose long frame a named join end released
 
     # RESET
     # Everything but the record of past outputs returns to its reset state. Frames whose short
@@ -153,10 +154,12 @@ class Model:
         if self.ex[SHORT].frame is not None and self.ex[SHORT].state != "idle" \
                 and self.ex[SHORT].frame.tag not in cut and not self.ex[SHORT].frame.ended:
             cut.append(self.ex[SHORT].frame.tag)
-        keep = (self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram)
+        keep = (self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram,
+                self.join_ends)
         drops = self.drops
         Model.__init__(self, self.max_width, self.in_bits, self.max_stagger)
-        self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram = keep
+        (self.outputs, self.published, self.mem_faults, self.resets, self.cover, self.dram,
+         self.join_ends) = keep
         self.drops = drops
         self.resets.append((len(self.outputs), cut))
         self.dram.append(("Z",))
@@ -203,6 +206,8 @@ class Model:
             self.beat(*ev[1:])
         elif kind == "W":
             self.apb_write(ev[1], ev[2])
+        elif kind == "FAULT" and ev[2] == "join_end":
+            self.join_end(ev[1])
         elif kind == "FAULT":
             self.mem_faults.setdefault(ev[1], []).append(ev[2:])
         elif kind == "Z":
@@ -219,7 +224,10 @@ class Model:
         lost = self.lost if next_cycle else None
         self.lost = None
         if sof:
+            # A start of frame that is then discarded still ends the frame in progress
             self.end_frame(dest)
+            if dest == LONG:
+                self.release_unpaired()
             takeover = dest == SHORT and self.enable and self.takes_over(lost)
             if not takeover and (not self.enable or self.no_context(dest, tag)):
                 ex.state = "idle"
@@ -340,6 +348,27 @@ class Model:
         elif dest == LONG and not f.paired and len(f.lines) > f.stagger + 2:
             self.release(f)
 
+    # EARLY END
+    # A short frame that ended early releases its long frame when the join reaches the end of the
+    # short frame. Long lines received before that go to the ring, and later ones are discarded.
+    # The model has no timing, so the case names the point. Where a case names none, the join is
+    # taken to finish after the long frame has ended.
+    def join_end(self, tag):
+        sf = next((s for s in self.shorts if s.tag == tag), None)
+        if sf is None or not sf.ended or sf.partner is None or sf.partner.closed:
+            return
+        lf = sf.partner
+        lf.closed = True
+        self.join_ends.append(tag)
+        ex = self.ex[LONG]
+        if ex.frame is lf and ex.state == "frame":
+            if ex.line and not ex.skip_to_last:
+                self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
+            ex.line = []
+            ex.skip_to_last = False
+            ex.state = "drop"
+        self.drain()
+
     def end_frame(self, dest):
         ex = self.ex[dest]
         ex.skip_to_last = False
@@ -371,14 +400,15 @@ class Model:
                 self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
             ex.state = "drop"
 
+    def release_unpaired(self):
+        """An unpaired long frame that a long start of frame cuts can never pair, because only the
+        frame in progress can."""
+        for lf in self.longs:
+            if not lf.paired and not lf.released:
+                self.release(lf)
+
     def start_frame(self, dest, tag, lost=None):
         ex = self.ex[dest]
-        if dest == LONG:
-            # An unpaired long frame that this start of frame cuts can never pair, because only
-            # the frame in progress can.
-            for lf in self.longs:
-                if not lf.paired and not lf.released:
-                    self.release(lf)
         ex.state = "frame"
         ex.line = []
         if dest == LONG:
