@@ -147,7 +147,7 @@ Output stream
 
 Exactly one output pixel leaves for every pixel of every accepted short line, in raster order, and every output line has ``WIDTH`` pixels. Start of frame marks the first beat of a frame. End of frame marks the last beat of the frame's last line, which is line ``HEIGHT`` - 1 or, for a frame cut short, the last accepted line. With the spatial filter on, the frame leaves two lines after its input. With it off, the last beat of each line is held until the block knows whether the line ends the frame (the next short line or start of frame has arrived, or the line is line ``HEIGHT`` - 1).
 
-The frame error bit is set on the end-of-frame beat when any error class of the frame was recorded by the time that beat leaves. Every error except a reference write error is certain to be recorded by then. A reference write error can reach the writing frame after its end of frame has left, and then shows only in the counters, the interrupt status and the next frames (see Errors).
+The frame error bit is set on the end-of-frame beat when any error class of the frame was recorded by the first cycle in which that beat is offered, and it holds while the beat waits for ``m_axis_tready_i``, like the rest of the beat. Every error except a reference write error is certain to be recorded by then. A reference write error can reach the writing frame after its end of frame has left, and then shows only in the counters, the interrupt status and the next frames (see Errors).
 
 Configuration and shadowing
 ---------------------------
@@ -611,7 +611,7 @@ Requests that meet
    * - One error class recorded by two frames in the same cycle
      - Counted twice, once for each frame.
    * - Reference write error against the end-of-frame beat of the writing frame
-     - The order is free. The beat's frame error bit shows the error only if it was recorded before the beat left, and the counters and ``IRQ_STATUS`` show it in either case.
+     - The order is free. The beat's frame error bit shows the error only if it was recorded before the beat was first offered, and the counters and ``IRQ_STATUS`` show it in either case.
    * - Reference write error against the next frame's start at the temporal filter
      - The next frame bypasses the filter if the error has reached the filter by then, and otherwise treats the failed rows like failed reads. The ports do not show that start, so firmware cannot rely on either outcome.
 

@@ -74,6 +74,8 @@ module inu_top
     output logic irq_o
 );
 
+  `include "inu_assert.svh"
+
   // RESET
   logic rst_n;
 
@@ -426,18 +428,36 @@ module inu_top
       .irq_o            (irq_o)
   );
 
-  // Consumers not yet on their own settings ports select context 0
-
   // OUTPUT STREAM
+  // The frame error bit is taken in the first cycle that offers the end-of-frame beat and held
+  // while the beat waits, because a reference write error can still arrive during a stall.
+  logic out_wait_q;
+  logic out_err_q;
+  logic out_err;
+
+  assign out_err = out_wait_q ? out_err_q : (out_beat.eof && (ctx_err[out_beat.ctx] != '0));
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wait_q <= 1'b0;
+      out_err_q  <= 1'b0;
+    end else begin
+      out_wait_q <= out_valid && !out_ready;
+      out_err_q  <= out_err;
+    end
+  end
+
   assign m_axis_tvalid_o = out_valid;
   assign out_ready = m_axis_tready_i;
   assign m_axis_tdata_o = {out_beat.pix[1], out_beat.pix[0]};
-  assign m_axis_tuser_o = {
-    out_beat.eof && (ctx_err[out_beat.ctx] != '0), out_beat.eof, out_beat.sof
-  };
+  assign m_axis_tuser_o = {out_err, out_beat.eof, out_beat.sof};
   assign m_axis_tlast_o = out_beat.eol;
 
   assign hold_rel[HoldOut] = out_valid && out_ready && out_beat.eof;
   assign hold_rel_ctx[HoldOut] = out_beat.ctx;
+
+  // ASSERTIONS
+  `INU_ASSERT_HOLD(out_beat_held, m_axis_tvalid_o, m_axis_tready_i, {
+                   m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o})
 
 endmodule
