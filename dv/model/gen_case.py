@@ -309,6 +309,9 @@ class Builder:
                 self.mem_faults_before_short(f, fr)
             if take_short and "stall" in fr and fr["stall"].get("line", 0) == n:
                 self.cmds.append(("T", int(fr["stall"]["cycles"])))
+            if take_short and "eof_stall" in fr and n == len(short_lines[f]) - 1:
+                stall = fr["eof_stall"]
+                self.cmds.append(("H", int(stall["cycles"]), int(bool(stall.get("need_werr", 0)))))
             if take_short and n > 0:
                 self.run_actions([a for a in fr.get("during", []) if a["line"] == n])
 
@@ -634,6 +637,8 @@ def format_stim(cmds):
             lines.append("M " + " ".join(str(v) for v in c[1:]))
         elif kind in ("S", "T"):
             lines.append("%s %d" % (kind, c[1]))
+        elif kind == "H":
+            lines.append("H %d %d" % (c[1], c[2]))
         elif kind == "Z":
             lines.append("Z %d %d" % (c[1], c[2]))
         elif kind == "X":

@@ -55,6 +55,7 @@ module inu_tb_scoreboard
   // output ready
   int unsigned ready_pct = 100;
   int unsigned hold_cycles = 0;
+  int unsigned eof_hold_cycles = 0;  // armed hold at the next end of frame
   int unsigned rng = 0;
 
   longint unsigned cycle = 0;
@@ -62,6 +63,14 @@ module inu_tb_scoreboard
   longint unsigned last_beat_cycle = 0;
   int out_fd = 0;
   int unsigned resets_cut = 0;  // resets that cut a frame at the output
+
+  // beat offered without ready at the last edge
+  bit held = 1'b0;
+  logic [39:0] held_data;
+  logic [2:0] held_user;
+  logic held_last;
+  longint unsigned stall_cycles = 0;
+  longint unsigned eof_stall_cycles = 0;
 
   initial begin
     tready_o = 1'b0;
@@ -159,6 +168,12 @@ module inu_tb_scoreboard
 
   task automatic hold_ready(input int unsigned n);
     hold_cycles = n;
+  endtask
+
+  // The output is held for n cycles once the beat before the next end-of-frame beat is taken,
+  // so that the end-of-frame beat is first offered while TREADY is low.
+  task automatic hold_at_end_of_frame(input int unsigned n);
+    eof_hold_cycles = n;
   endtask
 
   // Reset point: what is left of the frame in progress, and any frame before the Z marker that
@@ -325,11 +340,19 @@ module inu_tb_scoreboard
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (rng == 0) rng = seed_state(seed_i, 11);
+    check_held();
     if (rst_ni && tvalid_i && tready_o) begin
       beats_seen++;
       last_beat_cycle = cycle;
       if (out_fd != 0) $fdisplay(out_fd, "%0d %010h %0d %0d", cycle, tdata_i, tuser_i, tlast_i);
       check_beat(tdata_i, tuser_i, tlast_i);
+      if (eof_hold_cycles != 0 && in_frame && cur_mode != MODE_ANY && pos < exp_q.size()
+          && exp_q[pos].kind == EXP_BEAT && exp_q[pos].user[UserEof]) begin
+        tb_note($sformatf("cycle %0d: output held for %0d cycles before the end of frame %0d",
+                          cycle, eof_hold_cycles, frame_index));
+        hold_cycles = eof_hold_cycles;
+        eof_hold_cycles = 0;
+      end
     end
     if (hold_cycles != 0) begin
       hold_cycles--;
@@ -340,6 +363,24 @@ module inu_tb_scoreboard
   end
 
   // OUTPUT HANDSHAKE
+  // A beat offered without TREADY must be offered again, unchanged, in the next cycle. A reset
+  // between the two edges ends the check.
+  function automatic void check_held();
+    if (rst_ni && held && (tvalid_i !== 1'b1 || tdata_i !== held_data || tuser_i !== held_user
+                           || tlast_i !== held_last)) begin
+      tb_fail($sformatf(
+              "output beat changed while TREADY was low: cycle %0d offered %s, cycle %0d valid %0b %s",
+              cycle - 1, describe(held_data, held_user, held_last), cycle, tvalid_i,
+              describe(tdata_i, tuser_i, tlast_i)));
+    end
+    held = rst_ni && tvalid_i && !tready_o;
+    held_data = tdata_i;
+    held_user = tuser_i;
+    held_last = tlast_i;
+    if (held) stall_cycles++;
+    if (held && tuser_i[UserEof]) eof_stall_cycles++;
+  endfunction
+
   a_out_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (tvalid_i && !tready_o) |=> (tvalid_i && $stable({tdata_i, tuser_i, tlast_i})))

@@ -312,6 +312,11 @@ module tb_top
           if (n != 2) return bad_stim(path, line_no, text);
           if (tag != "S") est_cycles += c.a;
         end
+        "H": begin
+          n = $sscanf(text, "%s %d %d", tag, c.a, c.b);
+          if (n != 3 || c.b > 1) return bad_stim(path, line_no, text);
+          est_cycles += c.a;
+        end
         "Z": begin
           string words[$];
           split(text, words);
@@ -428,6 +433,10 @@ module tb_top
           u_sb.set_ready(int'(c.a));
         end
         "T": u_sb.hold_ready(int'(c.a));
+        "H": begin
+          u_sb.hold_at_end_of_frame(int'(c.a));
+          if (c.b != 0) werr_needed = 1'b1;
+        end
         "Z": begin
           tb_note($sformatf("reset for %0d cycles with %0d read bursts and %0d writes outstanding",
                             c.a, u_mem.reads_outstanding, u_mem.writes_open()));
@@ -481,6 +490,9 @@ module tb_top
     quiet_since = cycle;
     while (cycle - quiet_since < drain_cycles) @(posedge clk);
     u_dram.final_check();
+    if (werr_needed && werr_at_held_end == 0) begin
+      tb_fail("no write error response arrived while an end-of-frame beat waited for TREADY");
+    end
     finished_ok = 1'b1;
   endtask
 
@@ -496,6 +508,17 @@ module tb_top
       if (bready) tb_fail("m_axi_bready_o high during reset");
       if (rready) tb_fail("m_axi_rready_o high during reset");
       if (pready) tb_fail("pready_o high during reset");
+    end
+  end
+
+  // WRITE ERRORS AT A WAITING END OF FRAME
+  bit werr_needed = 1'b0;  // set by a case that must reach this
+  int unsigned werr_at_held_end = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && bvalid && bready && bresp != 2'b00) begin
+      tb_note($sformatf("cycle %0d: write error response, ID %0d", cycle, bid));
+      if (m_axis_tvalid && !m_axis_tready && m_axis_tuser[1]) werr_at_held_end++;
     end
   end
 
@@ -554,6 +577,8 @@ module tb_top
     u_dram.report();
     $display("cover: resets %0d, with reads outstanding %0d, cutting an output frame %0d", resets_seen,
              resets_with_reads, u_sb.resets_cut);
+    $display("cover: output held %0d cycles, at an end of frame %0d, write errors meanwhile %0d",
+             u_sb.stall_cycles, u_sb.eof_stall_cycles, werr_at_held_end);
     if (error_count == 0 && finished_ok) begin
       $display("TEST PASSED");
     end else begin
