@@ -40,6 +40,9 @@ Features and cases
    * - Output stalls: ``m_axis_tready_i`` high in 60% of the cycles, chosen at random, with all three filters on
      - ``out_ready_60``
      -
+   * - Output beat unchanged while ``m_axis_tready_i`` is low, checked in every case, and a reference write error response that arrives while the writing frame's end-of-frame beat waits (the output held for 500 cycles from the beat before that end of frame, write responses after 250 cycles)
+     - every case, ``ref_werr_eof_hold``
+     -
    * - Statistics, publish and lock
      - ``stats_b2b``, ``stats_lock``, ``unit/stat`` (among others a frame that ends under ``STAT_LOCK`` followed at the tap with no idle cycle by a frame of two-pixel zones, once in each bank, so that the clear of the bank meets the last zone update of the discarded frame. It reaches the cover statement ``cover_clear_kill`` of ``inu_stat_zone``)
      - ``stat_lock_overrun``

@@ -74,7 +74,7 @@ Function
      - met
    * - An error response marks the frame bad and never hangs the engine.
      - Interface: Errors
-     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr`` (flagged frame, then exact frames), ``unit/mem``, ``unit/stg``, ``unit/tnr``, cover points ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``.
+     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr`` (flagged frame, then exact frames), ``ref_werr_eof_hold`` (the error response of the last reference row while the frame's end-of-frame beat waits at the output), ``unit/mem``, ``unit/stg``, ``unit/tnr``, cover points ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``.
      -
      - met
    * - Merge: short exposure scaled by the ratio with 8 fractional bits, saturation-aware blend weights, ghost detection against the per-exposure noise model over a same-colour neighbourhood, fallback to the short exposure.
@@ -119,7 +119,7 @@ Function
      - met
    * - Where requests meet on one address or resource, the interface states the outcome or that the order is free.
      - Interface: Requests that meet
-     - ``unit/csr`` (a pending write and a rewrite of ``APPLY`` in a commit cycle, a counter write at an increment, a set and a clear of one interrupt bit, an allocation with no free context). ``unit/stat`` (hits on one bin in consecutive cycles, a read in the publish cycle). ``make formal`` (``inu_csr_ctx``, error events in the allocation cycle). The ring and reference rows through the memory model, ``unit/stg`` (``cut_half_read``, ``ring_full_start``, and the release cases ``release_reuse``, ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset``, ``release_werr``) and ``make model``.
+     - ``unit/csr`` (a pending write and a rewrite of ``APPLY`` in a commit cycle, a counter write at an increment, a set and a clear of one interrupt bit, an allocation with no free context). ``unit/stat`` (hits on one bin in consecutive cycles, a read in the publish cycle). ``make formal`` (``inu_csr_ctx``, error events in the allocation cycle). The ring and reference rows through the memory model, ``unit/stg`` (``cut_half_read``, ``ring_full_start``, and the release cases ``release_reuse``, ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset``, ``release_werr``) and ``make model``. ``ref_werr_eof_hold`` (a reference write error against the end-of-frame beat of the writing frame, which must stay unchanged while it waits).
      -
      - met. A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in ``unit/csr``, because the short FIFO level is not visible at the ports
    * - One 450 MHz clock for pixels, AXI and APB.
@@ -218,7 +218,7 @@ Verification
      - met
    * - Self-checking unit and top-level tests, directed and random on fixed seeds, with backpressure, errors and reset under traffic, from random initial state, with assertions on.
      - Verification: Builds and runs, Target measurements
-     - ``make test``. Every case names its seed. ``out_ready_60`` and the output stalls of other cases hold the output back, ``ring_rerr``, ``ring_werr``, ``ref_rerr`` and ``ref_werr`` inject errors, and ``reset_mid_frame`` and ``reset_mid_tnr`` reset under traffic. Top-level runs start from a random state (``--x-initial unique``, ``+verilator+rand+reset+2``), and every build has assertions on.
+     - ``make test``. Every case names its seed. ``out_ready_60`` and the output stalls of other cases hold the output back, and in every case the scoreboard fails an output beat that changes or is withdrawn while TREADY is low. ``ring_rerr``, ``ring_werr``, ``ref_rerr`` and ``ref_werr`` inject errors, and ``reset_mid_frame`` and ``reset_mid_tnr`` reset under traffic. Top-level runs start from a random state (``--x-initial unique``, ``+verilator+rand+reset+2``), and every build has assertions on.
      -
      - met. The unit testbenches are not built for a random start
    * - Test inputs that the project writes itself in ``tests/cases``, files taken from elsewhere in ``tests/fixtures``.

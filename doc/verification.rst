@@ -37,6 +37,8 @@ One command a line, executed in order by one sequencer. Numbers are decimal unle
      - Output TREADY high with this probability in percent.
    * - ``T n``
      - Output TREADY held low for n cycles from now.
+   * - ``H n need``
+     - Output TREADY held low for n cycles once the beat before the next end-of-frame beat is taken, so that the end-of-frame beat is first offered during the hold. With need 1 the case fails unless a write error response arrives while an end-of-frame beat waits.
    * - ``Z n [reads]``
      - Reset asserted for n cycles at this point. With ``reads``, the case fails unless at least that many read bursts are outstanding when the reset is asserted.
    * - ``X addr data dest beat user last``
@@ -55,11 +57,20 @@ Expectation file
 
 A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the seed, the scene, register settings, timing (``blank``, ``dense`` or ``line`` with 3,333-cycle line slots, jitter), memory settings, output readiness, and per frame the geometry, stagger, register changes, injected faults and stalls. A ``measure`` field names the target that ``measure.py`` computes from ``out.txt``. With ``nr_rule`` set, the generator writes ``NR_CKNEE``, ``NR_CSLOPE`` and both high scales by the firmware rule of the datapath note. Statistics are checked with ``P``, ``R`` and ``W`` lines only: after the frame count in ``FRAME_STATUS`` and ``STAT_READY`` are seen, the check sets ``STAT_LOCK``, reads the bins and zones, unlocks and clears ``STAT_READY``.
 
-A frame entry can also carry ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``during`` action runs before the short line of the frame that its ``line`` names, so a statistics check there reads the bank of the frame before while this frame is still arriving. With ``apply_after_long`` set to n, the frame's settings and ``APPLY`` are written after long line n of the frame before, which must come ahead of that frame's short start of frame. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
+A frame entry can also carry ``eof_stall`` (``cycles``, ``need_werr``), which writes an ``H`` line before the frame's last short line, and ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``during`` action runs before the short line of the frame that its ``line`` names, so a statistics check there reads the bank of the frame before while this frame is still arriving. With ``apply_after_long`` set to n, the frame's settings and ``APPLY`` are written after long line n of the frame before, which must come ahead of that frame's short start of frame. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
 ``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so.
 
 The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
+
+Output checks
+-------------
+
+The scoreboard drives ``m_axis_tready_i`` from the ``S``, ``T`` and ``H`` lines and compares every beat that is taken with the expectation, in order. The frame error bit must be 0 on every beat without end of frame.
+
+In every case the scoreboard also checks the handshake. A beat that is offered while TREADY is low must be offered again in the next cycle, with TVALID high and the same TDATA, TUSER and TLAST. A change fails the case with the cycle, the beat as first offered and what the next cycle showed. A reset ends the check, and it starts afresh after the reset. The concurrent assertion ``a_out_hold`` states the same rule and fails in the same cycle, without the values. The log counts the cycles in which a beat waited, those in which an end-of-frame beat waited, and the write error responses that arrived while an end-of-frame beat waited (a ``cover:`` line), and it notes every write error response with its cycle.
+
+A reference write error is the only error that can be recorded after a frame's end-of-frame beat is first offered (interface note, Output stream), and ``ref_werr_eof_hold`` makes one arrive while that beat waits. Frame 1 of five 64 x 8 frames with the temporal filter on gets ``SLVERR`` on the write of its last reference row, write responses take 250 cycles, and the output is held for 500 cycles from the beat before that frame's end of frame. The end-of-frame beat was first offered in cycle 6,929 and the error response arrived in cycle 7,204, and the case fails unless an error response arrives while an end-of-frame beat waits. The frame error bit of that beat is ``x`` in the expectation, because the order of the two is free. We ran the case on a copy with the top as it was before the bit was held, and both the check and ``a_out_hold`` failed it. The beat was offered with user 2 and showed user 6 from cycle 7,209, five cycles after the error response.
 
 DRAM layout file
 ----------------
