@@ -13,7 +13,6 @@ Failing tests
 -------------
 
 - ``enable_clear_cut_short`` fails at its poll after frame 2. Frame 1 is cut after 5 short lines and 11 beats, and frame 2's short start of frame arrives while ``ENABLE`` is clear. The interface note makes that start of frame end frame 1 (Configuration and shadowing), but frame 1 stops at the output after 105 of its 192 beats (the spatial filter is two lines behind), and ``FRAME_STATUS`` stays at one frame until the poll times out after 400,000 cycles. Without the poll (run outside the suite) frame 1 ends at cycle 6,118, 201 cycles after the next short start of frame, which is taken with ``ENABLE`` set, instead of after frame 2's short start of frame at cycle 3,023, and every beat, DRAM byte and counter matches the model. With ``ENABLE`` left clear the frame would never leave. A long start of frame that arrives while ``ENABLE`` is clear follows the note (``enable_clear_cut_long``, ``enable_clear_unpaired``).
-- ``overflow_early_end`` fails at the poll of its named join end. The output is stalled for 5,000 cycles from short line 1 of frame 1, so the tail of line 10 and the rest of the frame from line 11 are dropped, and the input pauses for 6,000 cycles before long line 23 while the output drains. The interface note ends the short frame at the dropped beat (Errors) and discards the long lines that arrive after the join has finished it (Overflow). The block holds the padded tail of line 10, and with the spatial filter on its last lines, until frame 2's short start of frame, so frame 1 leaves at cycle 26,704 instead of in the pause, and long lines 23 to 31 of frame 1 are written to the ring. Because the next long start of frame comes first in legal traffic, no overflow reaches the discard. A frame cut short by a short start of frame does reach it (``cut_long_lead`` passes).
 
 Layout and gate-level check
 ---------------------------
@@ -59,7 +58,7 @@ Weaknesses
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. Dense 64-pixel cases with the temporal filter on and the memory at 90% on the default and the (1280, 10, 8) builds gave no overflow with frames at least 2,000 cycles apart, and lost a frame to ``MISSING`` at the 1,300-cycle minimum period (see the context hold time below). ``overflow_dense_tnr`` reconstructs the outcome by holding the memory at 10% for one frame: the rest of that long frame is dropped from line 3, and the block follows the Errors section exactly there (output, DRAM and counters). A long exposure absent from the middle of a line has not been seen again, and the original case stays unexplained.
 - The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified.
-- The model has no timing, so a case names the point where the join has finished a short frame that ended early (``join_end``) and polls there until that frame has left. Where a case names none, the model writes every long line of that frame to the ring, which holds only when the long frame ends first, as in every overflow case but ``overflow_early_end``.
+- The model has no timing, so a case names the point where the join has finished a short frame that ended early (``join_end``) and polls there until that frame has left. Where a case names none, the model writes every long line of that frame to the ring, which holds only when the long frame ends first. That is so in every overflow case, because a short frame whose rest was dropped ends only at the next short start of frame, which legal traffic sends after the next long start of frame. No case sends a short start of frame while the long frame of a short frame whose rest was dropped still arrives, so the discard of the later long lines is run only through a frame cut short (``cut_long_lead``).
 - The spatial filter's weight table is ready 51 cycles after a frame's first beat is taken and first read 74 cycles after it at the smallest ``WIDTH`` of 64. Nothing stops firmware from programming a ``WIDTH`` below 42, and the first windows of such a frame would read a partly built table. Only the assertion ``table_ready_at_use`` of ``inu_snr_wgt`` would show it, and no test runs such a width. Any ``WIDTH`` below 64 is already outside the range of the register map, and no test checks the promise of the interface note for fields outside their range (never a hang, a lost beat or a broken frame structure).
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.

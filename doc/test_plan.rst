@@ -77,7 +77,7 @@ Features and cases
      - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
    * - Overflow of the short FIFO and recovery
-     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines, whose later lines must then be discarded)
+     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines. The frame must not leave before the next short start of frame, and every line of its long frame is written to the ring)
      - ``overflow_recovered``
    * - Reset under traffic and the first cycle after it
      - ``reset_mid_frame`` (plain path, stagger 8), ``reset_mid_tnr`` (temporal and spatial filters on)

@@ -39,7 +39,7 @@ Function
      - met
    * - Overflow is flagged, and the block recovers.
      - Interface: Input stream, Errors
-     - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``sfifo_full_2686_13_37``, ``overflow_tnr_line``, ``overflow_dense_tnr``, ``overflow_long_sof`` (drops learned from a first run and bounded, then every output beat, DRAM byte and counter against the model), cover point ``overflow_recovered``. ``overflow_early_end`` fails, because a short frame that ends early by overflow leaves only after the next short start of frame (see Known issues).
+     - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``sfifo_full_2686_13_37``, ``overflow_tnr_line``, ``overflow_dense_tnr``, ``overflow_long_sof``, ``overflow_early_end`` (drops learned from a first run and bounded, then every output beat, DRAM byte and counter against the model), cover point ``overflow_recovered``. ``overflow_early_end`` also checks that a short frame whose rest was dropped leaves only after the next short start of frame.
      -
      - met
    * - The long exposure leads by 0 to ``MAX_STAGGER`` lines, set per frame. Its lines are packed at sensor width into a DRAM ring and read back in step with the matching short line.

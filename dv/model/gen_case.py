@@ -505,10 +505,11 @@ class Builder:
                 self.idle(action.get("wait", 0))
                 self.snapshot("poll", action)
             elif kind == "join_end":
-                # The join has finished this frame's short exposure by here. The poll holds the
-                # stimulus until that frame has left the output, so no later long line is early.
+                # The join has finished the short exposure of the frame named, by default this one,
+                # by here. The poll holds the stimulus until that frame has left the output, so no
+                # later long line is early.
                 self.idle(action.get("wait", 0))
-                self.cmds.append(("FAULT", frame, "join_end", 0, 0))
+                self.cmds.append(("FAULT", int(action.get("frame", frame)), "join_end", 0, 0))
                 self.snapshot("poll", action)
             elif kind == "lock":
                 self.idle(action.get("wait", 0))
@@ -582,9 +583,9 @@ def expand_checks(cmds, snaps, case):
         _, what, key, action = c
         snap = snaps[key]
         count = snap["frames"] & 0xFFFF
-        if what == "poll" and action.get("kind") == "join_end" and case.get("learning"):
+        if what == "poll" and action.get("kind") in ("poll", "join_end") and case.get("learning"):
             # The first run of an overflow case does not know the frame count, but its timing must
-            # match that of the second run, in which the frame has left and one read ends the poll
+            # match that of the second run, in which the count is reached and one read ends the poll
             out.append(("R", regs.ADDR["FRAME_STATUS"], 0, 0))
             continue
         out.append(("P", regs.ADDR["FRAME_STATUS"], count << 16, 0xFFFF0000, POLL_TIMEOUT))
@@ -853,8 +854,8 @@ def generate(case, outdir, seed=None, drops=None, learn=False):
     outputs = model.run(events)
     named = [e[1] for e in events if e[0] == "FAULT" and e[2] == "join_end"]
     if not learn and sorted(named) != sorted(model.join_ends):
-        raise RuntimeError("join end of frames %s finds no short frame that ended early with its long "
-                           "frame still open" % sorted(set(named) - set(model.join_ends)))
+        raise RuntimeError("join end of frames %s finds no short frame that has ended early"
+                           % sorted(set(named) - set(model.join_ends)))
     cmds = expand_checks(b.cmds, model.snaps, case)
     os.makedirs(outdir, exist_ok=True)
     with open(os.path.join(outdir, "stim.txt"), "w") as f:

@@ -58,6 +58,7 @@ class ShortFrame:
         self.height = ctx.cfg["HEIGHT"]
         self.lines = []
         self.ended = False
+        self.dropped = False  # rest dropped by an overflow, so the lines it lacks record no class
         self.lost = {}  # line -> beats kept of a line that lost its tail to an overflow
 
 
@@ -306,8 +307,8 @@ class Model:
 
     # OVERFLOW
     # The beat that finds no room and the rest of its line are dropped. A short line keeps its
-    # head and is padded, a long line becomes absent, and a line that lost its first beat ends
-    # that exposure's frame. Where a buffer fills depends on timing, so the drops are given.
+    # head and is padded, a long line becomes absent, and a line that lost its first beat drops the
+    # rest of that exposure's frame. Where a buffer fills depends on timing, so the drops are given.
     def overflow(self, dest, last):
         ex = self.ex[dest]
         f = ex.frame
@@ -322,12 +323,13 @@ class Model:
             self.drain()
             return
         if not ex.line:
+            # The short frame ends at the next short start of frame, like a frame cut short
             ex.state = "drop"
             if dest == SHORT:
-                f.ended = True
+                f.dropped = True
             else:
                 f.closed = True
-            self.drain()
+                self.drain()
             return
         beats = ex.line
         ex.line = []
@@ -355,11 +357,19 @@ class Model:
     # taken to finish after the long frame has ended.
     def join_end(self, tag):
         sf = next((s for s in self.shorts if s.tag == tag), None)
-        if sf is None or not sf.ended or sf.partner is None or sf.partner.closed:
+        if sf is None:
+            # Sent already, because its long frame had ended first
+            if any(of is not None and of.tag == tag and of.data.shape[0] < of.ctx.cfg["HEIGHT"]
+                   for of in self.outputs):
+                self.join_ends.append(tag)
             return
-        lf = sf.partner
-        lf.closed = True
+        if not sf.ended:
+            return
         self.join_ends.append(tag)
+        lf = sf.partner
+        if lf is None or lf.closed:
+            return
+        lf.closed = True
         ex = self.ex[LONG]
         if ex.frame is lf and ex.state == "frame":
             if ex.line and not ex.skip_to_last:
@@ -381,7 +391,7 @@ class Model:
         ex.line = []
         if dest == SHORT:
             if not f.ended:
-                if len(f.lines) < f.height:
+                if len(f.lines) < f.height and not f.dropped:
                     f.ctx.record("GEOM_S")
                 f.ended = True
         elif not f.closed and not f.released:

@@ -239,15 +239,18 @@ def test_overflow():
     # a clipped long exposure shows the short exposure's padding at the output
     frame(0, 4095)
     frame(1, 4095)
-    assert [o.err for o in m.outputs] == ["0", "1"] and m.err_cnt[overflow] == 1
+    assert len(m.outputs) == 1 and m.err_cnt[overflow] == 1
+
+    # the next short start of frame ends frame 1, and the rest of a long frame is dropped
+    frame(2, 100)
+    assert [o.err for o in m.outputs] == ["0", "1", "1"] and m.err_cnt[overflow] == 2
+    assert m.err_cnt[regs.ERR_BIT["GEOM_S"]] == 0
     out = m.outputs[1].data
     assert out.shape == (5, 64)
     assert np.all(out[3, 10:] == out[3, 8]) and out[3, 8] != out[3, 6]
     assert np.array_equal(out[4], m.outputs[0].data[4])
 
-    # the rest of a long frame, then the tail of one long line
-    frame(2, 100)
-    assert m.outputs[2].err == "1" and m.err_cnt[overflow] == 2
+    # then the tail of one long line
     assert np.all(m.outputs[2].data[:4] == 1600) and np.all(m.outputs[2].data[4:, 0] == 320)
     frame(3, 100)
     frame(4, 100)
@@ -399,6 +402,37 @@ def test_join_end():
     assert ring() == 6
     line(im.LONG, True, 100, 2)
     assert ring() == 7 and m.err_cnt[regs.ERR_BIT["GEOM_L"]] == 0
+
+
+def test_join_end_dropped():
+    m = small_model(2)
+    m.drops = {(im.SHORT, 0): {(3, 0)}}
+    geom_s = regs.ERR_BIT["GEOM_S"]
+    ring = lambda: sum(1 for r in m.dram if r[0].startswith("ring"))  # noqa: E731
+
+    def line(dest, sof, value, tag):
+        for k in range(32):
+            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), tag)
+
+    # the rest of frame 0 is dropped from short line 3, and its long frame ends first
+    for y in range(2):
+        line(im.LONG, y == 0, 100, 0)
+    for y in range(8):
+        line(im.SHORT, y == 0, 25, 0)
+        if y + 2 < 8:
+            line(im.LONG, False, 100, 0)
+    m.run_one(("FAULT", 0, "join_end", 0, 0))
+    assert m.join_ends == [] and not m.outputs and ring() == 8
+
+    # the next short start of frame ends frame 0, with no geometry class
+    line(im.LONG, True, 100, 1)
+    line(im.LONG, False, 100, 1)
+    assert not m.outputs
+    line(im.SHORT, True, 25, 1)
+    assert len(m.outputs) == 1 and len(m.outputs[0].data) == 3 and m.outputs[0].err == "1"
+    assert m.err_cnt[geom_s] == 0 and ring() == 10
+    m.run_one(("FAULT", 0, "join_end", 0, 0))
+    assert m.join_ends == [0]
 
 
 def test_float_model():
