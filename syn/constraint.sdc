@@ -12,15 +12,24 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # The minimum is the fastest clock-to-output delay of the library's flip-flops at the BC corner
 # (DFFHQNx1, 32.2 ps at the smallest slew and load), because every port of a unit is driven by
 # or drives a flip-flop of its neighbour on the same clock tree.
-set in_ports [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+# At the top the reset enters a two-stage synchronizer, so its arrival is not timed. A unit's
+# rst_ni comes from the second stage of that synchronizer in inu_top, so a unit times it like any
+# other input, which checks recovery and removal at the unit's own flip-flops.
+set reset_async [expr {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) eq "inu_top"}]
+if { $reset_async } {
+  set in_ports [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+} else {
+  set in_ports [delete_from_list [all_inputs] [get_ports clk_i]]
+}
 set ref_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
 set_input_delay -clock clk -reference_pin $ref_pin -max 880 $in_ports
 set_input_delay -clock clk -reference_pin $ref_pin -min 32 $in_ports
 set_output_delay -clock clk -reference_pin $ref_pin -max 880 [all_outputs]
 set_output_delay -clock clk -reference_pin $ref_pin -min 32 [all_outputs]
 
-# The reset enters a two-stage synchronizer, so its arrival time is not timed.
-set_false_path -from [get_ports rst_ni]
+if { $reset_async } {
+  set_false_path -from [get_ports rst_ni]
+}
 
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
