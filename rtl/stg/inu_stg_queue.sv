@@ -349,23 +349,24 @@ module inu_stg_queue
 
   // reader contract of the ring-queue proof
   `INU_ASSERT(read_of_held_line, !(read_start_i && !held(look_seq_i)))
-  `INU_ASSERT(skip_of_unread_line, !(skip_i && !(held(skip_seq_i) &&
-                                                 !read_once_q[skip_seq_i[IdxW-1:0]])))
-  `INU_ASSERT(return_of_line_in_read, !(ret_i && !(held(ret_seq_i) &&
-                                                   read_once_q[ret_seq_i[IdxW-1:0]])))
+  `INU_ASSERT(skip_of_unread_line, !(skip_i && !(held(skip_seq_i
+              ) && !read_once_q[skip_seq_i[IdxW-1:0]])))
+  `INU_ASSERT(return_of_line_in_read, !(ret_i && !(held(ret_seq_i
+              ) && read_once_q[ret_seq_i[IdxW-1:0]])))
 `endif
 
   // writer contract of the ring-queue proof
   `INU_ASSERT(alloc_within_response_window,
               !(line_alloc_i && (SeqW'(alloc_q - done_seq_i) >= SeqW'(Slots))))
-  `INU_ASSERT(done_one_line_a_step,
-              $stable(done_seq_i) || ((done_seq_i == SeqW'($past(done_seq_i) + 1'b1)) &&
-                                      ($past(done_seq_i) != alloc_q)))
+  `INU_ASSERT(done_one_line_a_step, $stable(done_seq_i) || ((done_seq_i == SeqW'($past(done_seq_i)
+              + 1'b1)) && ($past(done_seq_i) != alloc_q)))
 
-  `INU_ASSERT(fev_kind_listed, fev_i.kind inside {FEV_NONE, FEV_SHT_PAIR, FEV_SHT_ABSENT,
-                                                  FEV_LNG_CLOSE, FEV_LNG_RELEASE})
-  `INU_ASSERT(fev_lng_wire, (fev_lng == (fev_close || fev_release)) &&
-                            ((fev_lng && fev_i.kind[0]) == fev_release))
+  `INU_ASSERT(
+      fev_kind_listed,
+      fev_i.kind inside {FEV_NONE, FEV_SHT_PAIR, FEV_SHT_ABSENT, FEV_LNG_CLOSE, FEV_LNG_RELEASE})
+  `INU_ASSERT(
+      fev_lng_wire,
+      (fev_lng == (fev_close || fev_release)) && ((fev_lng && fev_i.kind[0]) == fev_release))
   `INU_ASSERT(alloc_of_free_slot, !(line_alloc_i && !slot_avail_o))
   `INU_ASSERT(alloc_slot_not_freeable, !(line_alloc_i && freeable_q[alloc_q[IdxW-1:0]]))
   `INU_ASSERT(read_after_write_response,
@@ -373,10 +374,11 @@ module inu_stg_queue
   `INU_ASSERT(read_of_used_slot, !(read_start_i && !in_use(look_seq_i, free_q, used)))
   `INU_ASSERT(skip_of_used_slot, !(skip_i && !in_use(skip_seq_i, free_q, used)))
   `INU_ASSERT(return_of_used_slot, !(ret_i && !in_use(ret_seq_i, free_q, used)))
-  `INU_ASSERT(release_of_used_slot, !(end_rel && !in_use(end_rel_seq, free_q, used)) &&
-              !(lat_rel && !in_use(lat_rel_seq, free_q, used)))
-  `INU_ASSERT(release_not_stacked, !(end_rel && cut_q[end_rel_seq[IdxW-1:0]]) &&
-              !(lat_rel && cut_q[lat_rel_seq[IdxW-1:0]]))
+  `INU_ASSERT(release_of_used_slot, !(end_rel && !in_use(end_rel_seq, free_q, used
+              )) && !(lat_rel && !in_use(lat_rel_seq, free_q, used)))
+  `INU_ASSERT(
+      release_not_stacked,
+      !(end_rel && cut_q[end_rel_seq[IdxW-1:0]]) && !(lat_rel && cut_q[lat_rel_seq[IdxW-1:0]]))
   `INU_ASSERT(line_of_open_frame, !(line_alloc_i && !frame_start_i && drop_lines_o))
   `INU_ASSERT(sfq_no_overflow, !(sfq_push && (sfq_count_q == (SfqW + 1)'(SfqN))))
   `INU_ASSERT(sfq_no_underflow, !(frame_end_i && (sfq_count_q == '0)))
