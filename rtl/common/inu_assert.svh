@@ -28,6 +28,12 @@
 `define INU_COVER(name, prop) \
   name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
 
+// Concurrent assertion on clk_i for a module without a reset, checked on every edge. Registers
+// start at random values, so a property may rely only on what the last two edges loaded.
+`define INU_ASSERT_NO_RESET(name, prop) \
+  name : assert property (@(posedge clk_i) (prop)) \
+    else $error("%m: %s", `"name`");
+
 `else
 
 `define INU_ASSERT(name, prop)
@@ -35,6 +41,7 @@
 `define INU_ASSERT_HOLD(name, valid, ready, data)
 `define INU_ASSERT_I(name, expr)
 `define INU_COVER(name, prop)
+`define INU_ASSERT_NO_RESET(name, prop)
 
 `endif
 

@@ -12,6 +12,8 @@ module inu_ram_1p #(
     output logic [WIDTH-1:0] rdata_o
 );
 
+  `include "inu_assert.svh"
+
   // Arrays past 4,096 bits go to ASAP7 macros in synthesis, because the flow refuses larger
   // inferred memories. Smaller ones stay in flops.
 `ifdef INU_ASAP7_MACROS
@@ -50,5 +52,12 @@ module inu_ram_1p #(
     end
 
   end
+
+  // ASSERTIONS
+  `INU_ASSERT_NO_RESET(enable_known, !$isunknown(en_i))
+  `INU_ASSERT_NO_RESET(access_known, en_i |-> !$isunknown({we_i, addr_i}))
+  `INU_ASSERT_NO_RESET(address_in_range, en_i |-> 32'(addr_i) < DEPTH)
+  // The read word stays on the output through writes and idle cycles until the next read.
+  `INU_ASSERT_NO_RESET(read_word_held, !(en_i && !we_i) |=> $stable(rdata_o))
 
 endmodule

@@ -13,6 +13,8 @@ module inu_ram_1r1w #(
     output logic [WIDTH-1:0] rdata_o
 );
 
+  `include "inu_assert.svh"
+
   // Arrays past 4,096 bits go to ASAP7 register files in synthesis, because the flow refuses
   // larger inferred memories. Smaller ones stay in flops.
 `ifdef INU_ASAP7_MACROS
@@ -55,5 +57,14 @@ module inu_ram_1r1w #(
     end
 
   end
+
+  // ASSERTIONS
+  `INU_ASSERT_NO_RESET(enables_known, !$isunknown({we_i, re_i}))
+  `INU_ASSERT_NO_RESET(write_address_in_range, we_i |-> 32'(waddr_i) < DEPTH)
+  `INU_ASSERT_NO_RESET(read_address_in_range, re_i |-> 32'(raddr_i) < DEPTH)
+  // A read returns the word written in the cycle before, also when the same cycle writes the
+  // address again, because a read of the address being written returns the old word.
+  `INU_ASSERT_NO_RESET(read_sees_previous_write, $past(we_i) && re_i && raddr_i == $past(waddr_i)
+                                                 |=> rdata_o == $past(wdata_i, 2))
 
 endmodule

@@ -14,6 +14,8 @@ module inu_ram_macro
     output logic [WIDTH-1:0] rdata_o
 );
 
+  `include "inu_assert.svh"
+
   localparam tile_plan_t Plan = best_plan(TileRam, DEPTH, WIDTH);
   localparam int unsigned ColsA = Plan.cols_a;
   localparam int unsigned BitsA = ColsA * shape_bits(TileRam, Plan.shape_a);
@@ -241,5 +243,10 @@ module inu_ram_macro
   end
 
   assign rdata_o = read_q ? macro_rdata : hold_q;
+
+  // ASSERTIONS
+  `INU_ASSERT_NO_RESET(address_in_range, en_i |-> 32'(addr_i) < DEPTH)
+  `INU_ASSERT_NO_RESET(read_word_held, !(en_i && !we_i) |=> $stable(rdata_o))
+  `INU_ASSERT_NO_RESET(plan_covers_word, (BitsA >= WIDTH) || (Groups == 2))
 
 endmodule

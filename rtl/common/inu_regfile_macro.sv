@@ -15,6 +15,8 @@ module inu_regfile_macro
     output logic [WIDTH-1:0] rdata_o
 );
 
+  `include "inu_assert.svh"
+
   localparam tile_plan_t Plan = best_plan(TileRegfile, DEPTH, WIDTH);
   localparam int unsigned FlopShape = shape_count(TileRegfile);  // second group kept in flops
   localparam int unsigned Fold = Plan.fold;
@@ -96,6 +98,8 @@ module inu_regfile_macro
       end
 
       assign pack_rdata[Lsb+:GroupW] = rdata_q;
+
+      `INU_ASSERT_NO_RESET(flop_group_unfolded, Fold == 1)
     end else begin : g_macros
       localparam int unsigned Cols = (g == 0) ? ColsA : Plan.cols_b;
       localparam int unsigned MacroWords = shape_words(TileRegfile, Shape);
@@ -217,5 +221,13 @@ module inu_regfile_macro
       assign pack_rdata[Lsb+:GroupW] = GroupW'(row_rdata[rrow_q]);
     end
   end
+
+  // ASSERTIONS
+  `INU_ASSERT_NO_RESET(write_address_in_range, we_i |-> 32'(waddr_i) < DEPTH)
+  `INU_ASSERT_NO_RESET(read_address_in_range, re_i |-> 32'(raddr_i) < DEPTH)
+  // A write is seen by a read in the next cycle, through the forward where the write is delayed
+  // for the lane mask, and a read of the address written in its own cycle returns the old word.
+  `INU_ASSERT_NO_RESET(read_sees_previous_write, $past(we_i) && re_i && raddr_i == $past(waddr_i)
+                                                 |=> rdata_o == $past(wdata_i, 2))
 
 endmodule
