@@ -5,6 +5,8 @@ module inu_rst_sync (
     output logic rst_no
 );
 
+  `include "inu_assert.svh"
+
   logic [1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -16,5 +18,10 @@ module inu_rst_sync (
   end
 
   assign rst_no = sync_q[1];
+
+  // ASSERTIONS
+  // The output is released only on the second edge at which the input was already high.
+  `INU_ASSERT(release_two_edges_after_input, rst_no == ($past(rst_ni) && $past(rst_ni, 2)))
+  `INU_ASSERT_KNOWN(output_known, rst_no)
 
 endmodule

@@ -95,4 +95,17 @@ module inu_rx
       .lin_ready_i (lin_ready_i)
   );
 
+  // ASSERTIONS
+  `include "inu_assert.svh"
+
+  // TREADY is low only in the cycle in which the reset is released.
+  `INU_ASSERT(tready_outside_reset, !$rose(rst_ni) |-> s_tready_o)
+  `INU_ASSERT_KNOWN(stream_control_known, {s_tready_o, lng_valid_o, sht_valid_o})
+  `INU_ASSERT_KNOWN(pair_control_known, {pair_ready_o, lin_valid_o})
+  `INU_ASSERT_KNOWN(context_control_known, {ctx_alloc_o, ctx_drop_o, nocontext_o})
+  `INU_ASSERT(long_beat_known, lng_valid_o |-> !$isunknown(lng_o))
+  `INU_ASSERT(short_beat_known, sht_valid_o |-> !$isunknown(sht_o))
+  `INU_ASSERT(linear_beat_known, lin_valid_o |-> !$isunknown(lin_o))
+  `INU_ASSERT(linear_context_legal, lin_valid_o |-> lin_o.ctx < CtxW'(CtxN))
+
 endmodule

@@ -74,6 +74,8 @@ module inu_top
     output logic irq_o
 );
 
+  `include "inu_assert.svh"
+
   // RESET
   logic rst_n;
 
@@ -439,5 +441,50 @@ module inu_top
 
   assign hold_rel[HoldOut] = out_valid && out_ready && out_beat.eof;
   assign hold_rel_ctx[HoldOut] = out_beat.ctx;
+
+  // ASSERTIONS
+  // No port takes or starts a transfer while the internal reset is asserted or in the cycle it
+  // is released, and the ready outputs stay high after that.
+  `INU_ASSERT(stream_quiet_in_reset, !rst_n || $rose(rst_n)
+                                     |-> !s_axis_tready_o && !m_axis_tvalid_o)
+  `INU_ASSERT(axi_valid_low_in_reset, !rst_n || $rose(rst_n)
+                                      |-> !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_arvalid_o)
+  `INU_ASSERT(axi_ready_low_in_reset, !rst_n || $rose(rst_n) |-> !m_axi_bready_o && !m_axi_rready_o)
+  `INU_ASSERT(apb_ready_low_in_reset, !rst_n || $rose(rst_n) |-> !pready_o)
+  `INU_ASSERT(stream_ready_outside_reset, rst_n && !$rose(rst_n) |-> s_axis_tready_o)
+  `INU_ASSERT(axi_ready_outside_reset, rst_n && !$rose(rst_n) |-> m_axi_bready_o && m_axi_rready_o)
+  `INU_ASSERT_KNOWN(stream_control_known, {s_axis_tready_o, m_axis_tvalid_o, s_axis_tvalid_i})
+  `INU_ASSERT_KNOWN(axi_control_known, {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o})
+  `INU_ASSERT_KNOWN(apb_control_known, {pready_o, irq_o})
+
+  // OUTPUT STREAM RULES
+  `INU_ASSERT_HOLD(m_axis_data_hold, m_axis_tvalid_o, m_axis_tready_i, m_axis_tdata_o)
+  `INU_ASSERT_HOLD(m_axis_user_hold, m_axis_tvalid_o, m_axis_tready_i, m_axis_tuser_o)
+  `INU_ASSERT_HOLD(m_axis_last_hold, m_axis_tvalid_o, m_axis_tready_i, m_axis_tlast_o)
+  `INU_ASSERT(m_axis_data_known, m_axis_tvalid_o |-> !$isunknown(m_axis_tdata_o))
+  `INU_ASSERT(m_axis_flags_known, m_axis_tvalid_o |-> !$isunknown({m_axis_tuser_o, m_axis_tlast_o}))
+  `INU_ASSERT(m_axis_eof_ends_line, m_axis_tvalid_o && m_axis_tuser_o[1] |-> m_axis_tlast_o)
+
+  // AXI4 RULES
+  `INU_ASSERT_HOLD(m_axi_aw_hold, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o})
+  `INU_ASSERT_HOLD(m_axi_aw_length_hold, m_axi_awvalid_o, m_axi_awready_i, m_axi_awlen_o)
+  `INU_ASSERT_HOLD(m_axi_w_hold, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wlast_o})
+  `INU_ASSERT_HOLD(m_axi_w_strobe_hold, m_axi_wvalid_o, m_axi_wready_i, m_axi_wstrb_o)
+  `INU_ASSERT_HOLD(m_axi_ar_hold, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o})
+  `INU_ASSERT_HOLD(m_axi_ar_length_hold, m_axi_arvalid_o, m_axi_arready_i, m_axi_arlen_o)
+
+  // AXI4 burst format
+  `INU_ASSERT(m_axi_aw_burst, m_axi_awvalid_o |-> {m_axi_awlen_o, m_axi_awsize_o} == {8'd15, 3'd4})
+  `INU_ASSERT(m_axi_aw_incr, m_axi_awvalid_o |-> m_axi_awburst_o == 2'b01)
+  `INU_ASSERT(m_axi_aw_cache,
+              m_axi_awvalid_o |-> m_axi_awcache_o == 4'b0011 && m_axi_awprot_o == '0)
+  `INU_ASSERT(m_axi_aw_aligned, m_axi_awvalid_o |-> m_axi_awaddr_o[7:0] == '0)
+  `INU_ASSERT(m_axi_aw_id, m_axi_awvalid_o |-> m_axi_awid_o < 2)
+  `INU_ASSERT(m_axi_ar_burst, m_axi_arvalid_o |-> {m_axi_arlen_o, m_axi_arsize_o} == {8'd15, 3'd4})
+  `INU_ASSERT(m_axi_ar_incr, m_axi_arvalid_o |-> m_axi_arburst_o == 2'b01)
+  `INU_ASSERT(m_axi_ar_cache,
+              m_axi_arvalid_o |-> m_axi_arcache_o == 4'b0011 && m_axi_arprot_o == '0)
+  `INU_ASSERT(m_axi_ar_aligned, m_axi_arvalid_o |-> m_axi_araddr_o[7:0] == '0)
+  `INU_ASSERT(m_axi_ar_id, m_axi_arvalid_o |-> m_axi_arid_o < 2)
 
 endmodule
