@@ -12,6 +12,8 @@ module inu_log2q
     output logic [  LqW-1:0] lq_o
 );
 
+  `include "inu_assert.svh"
+
   localparam int unsigned MantW = 5;
 
   // LEADING ONE
@@ -62,5 +64,16 @@ module inu_log2q
   end
 
   assign lq_o = lq_q;
+
+  // ASSERTIONS
+  `INU_ASSERT_NO_RESET(leading_one, $past(en_i) && value_q != '0 |-> value_q >> exp_q == WIDTH'(1))
+  `INU_ASSERT_NO_RESET(zero_exponent, $past(en_i) && value_q == '0 |-> exp_q == '0)
+  // An exponent past the width is left out, as only unloaded registers can hold one.
+  `INU_ASSERT_NO_RESET(mantissa_below_leading_one, $past(en_i && 32'(exp_q) < WIDTH)
+                                                   |-> mant_q == MantW'($past
+                                                   ((WIDTH + MantW)'(value_q) << MantW) >> exp2_q))
+  // The table adds 0 to 16 to 16 e.
+  `INU_ASSERT_NO_RESET(fraction_at_most_one, $past(en_i) |-> lq_o - $past(LqW'(exp2_q) << 4)
+                                             <= LqW'(16))
 
 endmodule

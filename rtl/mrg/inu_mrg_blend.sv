@@ -101,4 +101,23 @@ module inu_mrg_blend
     end
   end
 
+  // ASSERTIONS
+  `include "inu_assert.svh"
+
+  `INU_ASSERT_NO_RESET(long_weight_in_range, $past
+                                             (en_i && ws2_q <= WgtW'(256) && keep2_q <= WgtW'(256))
+                                             |-> weight3_q <= WeightW'(256))
+
+  // A long weight of 0 to 256 puts the merged value between the scaled short and the long value,
+  // which is the scaled short plus the difference of the third stage. Registers that no beat has
+  // loaded yet can hold a long value outside 20 bits, so such a value is left out.
+  `INU_ASSERT_NO_RESET(merged_not_below_inputs,
+                       $past(en_i) && $past(en_i && weight3_q <= WeightW'(256), 2) && $past
+                       (DiffW'(ss3_q) + diff3_q < DiffW'(1 << PixW), 2) |-> DiffW'(m_o) >= $past
+                       (DiffW'(ss3_q), 2) || DiffW'(m_o) >= $past(DiffW'(ss3_q) + diff3_q, 2))
+  `INU_ASSERT_NO_RESET(merged_not_above_inputs,
+                       $past(en_i) && $past(en_i && weight3_q <= WeightW'(256), 2) && $past
+                       (DiffW'(ss3_q) + diff3_q < DiffW'(1 << PixW), 2) |-> DiffW'(m_o) <= $past
+                       (DiffW'(ss3_q), 2) || DiffW'(m_o) <= $past(DiffW'(ss3_q) + diff3_q, 2))
+
 endmodule

@@ -234,4 +234,43 @@ module inu_mrg_metric
   assign ws_o = pay_q[PayDepth-1].ws;
   assign m_o  = m11_q;
 
+  // ASSERTIONS
+  `include "inu_assert.svh"
+
+  // Ss = min((S * RATIO + 128) >> 8, 2^20 - 1), over two stages
+  `INU_ASSERT_NO_RESET(short_scaled_by_ratio, $past(en_i) && $past(en_i, 2)
+                                              && ss3_q != '1 |-> 30'(ss3_q) == $past
+                                              (30'(s_i) * ratio_i + 30'd128 >> 8, 2))
+  `INU_ASSERT_NO_RESET(short_clamped, $past(en_i) && $past(en_i, 2)
+                                      && ss3_q == '1 |-> 30'(ss3_q) <= $past
+                                      (30'(s_i) * ratio_i + 30'd128 >> 8, 2))
+
+  // SATURATION WEIGHT
+  `INU_ASSERT_NO_RESET(long_weight_in_range, $past(en_i) |-> ws4_q <= WgtW'(256))
+  `INU_ASSERT_NO_RESET(long_weight_zero_when_clipped, $past(en_i && zero3_q) |-> ws4_q == '0)
+  `INU_ASSERT_NO_RESET(long_weight_full_below_knee, $past(en_i && below3_q && !zero3_q)
+                                                    |-> ws4_q == WgtW'(256))
+
+  // DIFFERENCE AND VARIANCE
+  `INU_ASSERT_NO_RESET(difference_short_above_long, $past(en_i && ss3_q >= PixW'(l3_q))
+                                                    |-> delta4_q == $past(ss3_q - PixW'(l3_q)))
+  `INU_ASSERT_NO_RESET(difference_long_above_short, $past(en_i && ss3_q < PixW'(l3_q))
+                                                    |-> delta4_q == $past(PixW'(l3_q) - ss3_q))
+  `INU_ASSERT_NO_RESET(long_variance, $past(en_i) && $past(en_i, 2) |-> var_l3_q == $past
+                                      (VarW'(32'(a_l_i) * l_i >> 8), 2) + VarW'($past(b_l_i)))
+  `INU_ASSERT_NO_RESET(short_variance, $past(en_i) && $past(en_i, 2) |-> var_s3_q == $past
+                                       (VarW'(32'(a_s_i) * s_i >> 8), 2) + VarW'($past(b_s_i)))
+
+  // V = VAR_L + ((RATIO_SQ * VAR_S) >> 8), from stage 3 to the sums of stage 5, then to stage 7
+  `INU_ASSERT_NO_RESET(variance_to_stage5,
+                       $past(en_i) && $past(en_i, 2)
+                       |-> TotW'(sum_low5_q) + (TotW'(pp_lh5_q) + TotW'(sum_high5_q) << 8) == $past
+                       (TotW'(var_l3_q) + TotW'(44'(var_s3_q) * ratio_sq_i >> 8), 2))
+  `INU_ASSERT_NO_RESET(variance_to_stage7,
+                       $past(en_i) && $past(en_i, 2) |-> var_tot7_q == $past
+                       (TotW'(sum_low5_q) + (TotW'(pp_lh5_q) + TotW'(sum_high5_q) << 8), 2))
+
+  // METRIC
+  `INU_ASSERT_NO_RESET(absent_metric_full, $past(en_i) && pay_q[PayDepth-1].absent |-> m_o == '1)
+
 endmodule
