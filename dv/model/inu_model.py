@@ -296,6 +296,9 @@ class Model:
                 f.ended = True
             else:
                 f.closed = True
+                if not f.lines:
+                    # dropped whole, so no short start of frame can pair with it
+                    f.released = True
             self.drain()
             return
         beats = ex.line
