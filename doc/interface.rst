@@ -554,6 +554,7 @@ The input is never stalled, so overflow is the block's normal defence against an
 - A frame records ``OVERFLOW`` once, however many of its lines lose beats, and carries the frame error bit on its end of frame. ``OVERFLOW`` is known before the end of frame leaves.
 - A filtered frame that overflowed writes reference rows for the lines it has, and the next frame bypasses the temporal filter as after any bad frame.
 - A short frame that ends early releases its long frame when the join reaches the end of the short frame. Long lines received before that are written to the ring and never read, and later ones are discarded until the next long start of frame.
+- A long frame that loses the rest of its lines from its second line on goes on counting the lines that arrive at the port, and that count decides its pairing and its release as if it had taken them. The lines it lacks are absent.
 - A long frame whose first beat is dropped is dropped whole. It records ``OVERFLOW`` and no other class, frees its context at once and pairs with no short start of frame, whatever the stagger. The short frame that would have paired with it is therefore joined with the long exposure absent and records ``MISSING``. It takes the dropped frame's context only when it starts in the cycle after that long start of frame (see the table above).
 - Recovery needs nothing from firmware. The next start of frame of that exposure starts clean.
 

@@ -77,7 +77,7 @@ Features and cases
      - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
    * - Overflow of the short FIFO and recovery
-     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` and ``overflow_long_sof_s0`` (a long frame dropped from its first beat, at stagger 2 and 0)
+     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` and ``overflow_long_sof_s0`` (a long frame dropped from its first beat, at stagger 2 and 0), ``overflow_long_rest_early`` (a long frame dropped from line 2 at stagger 8, still paired)
      - ``overflow_recovered``
    * - Reset under traffic and the first cycle after it
      - ``reset_mid_frame`` (plain path, stagger 8), ``reset_mid_tnr`` (temporal and spatial filters on)

@@ -39,7 +39,7 @@ Function
      - met
    * - Overflow is flagged, and the block recovers.
      - Interface: Input stream, Errors
-     - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``overflow_tnr_line``, ``overflow_dense_tnr``, ``overflow_long_sof``, ``overflow_long_sof_s0`` (drops learned from a first run and bounded, then every output beat, DRAM byte and counter against the model), cover point ``overflow_recovered``.
+     - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``overflow_tnr_line``, ``overflow_dense_tnr``, ``overflow_long_sof``, ``overflow_long_sof_s0``, ``overflow_long_rest_early`` (drops learned from a first run and bounded, then every output beat, DRAM byte and counter against the model), cover point ``overflow_recovered``.
      -
      - met
    * - The long exposure leads by 0 to ``MAX_STAGGER`` lines, set per frame. Its lines are packed at sensor width into a DRAM ring and read back in step with the matching short line.

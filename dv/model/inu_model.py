@@ -47,6 +47,12 @@ class LongFrame:
         self.closed = False
         self.paired = False
         self.released = False
+        self.lost_from = None  # line whose first beat was dropped with the rest of the frame
+        self.arrived = 0  # lines that reached the port from that line on
+
+    def received(self):
+        """Lines that reached the port, which decide the pairing and the release."""
+        return len(self.lines) + self.arrived
 
 
 class ShortFrame:
@@ -221,6 +227,8 @@ class Model:
             self.start_frame(dest, tag)
         elif ex.state != "frame":
             # ENABLE is looked at only at a start of frame, so a frame in progress goes on
+            if dest == LONG and last and ex.state == "drop" and ex.frame is not None:
+                self.lost_line(ex.frame)
             return
         f = ex.frame
         half = f.width // 2
@@ -299,6 +307,10 @@ class Model:
                 if not f.lines:
                     # dropped whole, so no short start of frame can pair with it
                     f.released = True
+                else:
+                    f.lost_from = len(f.lines)
+                    if last:
+                        self.lost_line(f)
             self.drain()
             return
         beats = ex.line
@@ -319,6 +331,15 @@ class Model:
             self.drain()
         elif dest == LONG and not f.paired and len(f.lines) > f.stagger + 2:
             self.release(f)
+
+    # A long frame that lost the rest of its lines still counts those that arrive, so it pairs
+    # and is released as if they had been taken.
+    def lost_line(self, lf):
+        if lf.lost_from is None or lf.released:
+            return
+        lf.arrived += 1
+        if not lf.paired and lf.received() > lf.stagger + 2:
+            self.release(lf)
 
     def end_frame(self, dest):
         ex = self.ex[dest]
@@ -370,7 +391,7 @@ class Model:
         partner = None
         if self.longs:
             cand = self.longs[-1]
-            lines = len(cand.lines)
+            lines = cand.received()
             if (not cand.paired and not cand.released
                     and cand.stagger <= lines <= cand.stagger + 2):
                 partner = cand
@@ -379,10 +400,12 @@ class Model:
             if lf is partner or lf.paired or lf.released:
                 continue
             # A long frame in progress short of S lines is kept for a later short start of frame
-            if lf is current and not lf.closed and len(lf.lines) < lf.stagger:
+            in_progress = not lf.closed or lf.lost_from is not None
+            if lf is current and in_progress and lf.received() < lf.stagger:
                 continue
             self.release(lf)
-        self.longs = [lf for lf in self.longs if lf is partner or not lf.closed]
+        self.longs = [lf for lf in self.longs
+                      if lf is partner or not lf.closed or (lf.lost_from is not None and not lf.released)]
         if partner is not None:
             partner.paired = True
             ctx = partner.ctx
