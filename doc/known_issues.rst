@@ -35,7 +35,7 @@ Weaknesses
 ----------
 
 - The cover statement ``cover_clear_kill`` of ``inu_stat_zone`` (a zone update killed by the clear of its bank) is hit by no unit or top-level test, so ``make coverage`` reports 15 of 16 RTL cover statements hit.
-- A short start of frame in the cycle after a long start of frame whose beat was dropped takes the dropped frame's context (interface note, Errors). Only the ``inu_rx`` unit test reaches it. The reference model does not follow it and no top-level case runs it.
+- A short start of frame in the cycle after a long start of frame whose beat was dropped takes the dropped frame's context (interface note, Errors). Only the ``inu_rx`` unit test reaches it. The reference model gives that frame a new context instead, so its error classes lack ``OVERFLOW`` and its settings differ when an ``APPLY`` is taken between the two starts of frame. No top-level case runs it.
 - The ``inu_csr`` unit test does not look at the settings outputs of the consumers or at the mark of the first frame after ``ENABLE``. Both are checked only through the top-level cases (``regs_b2b`` and the review cases of the settings distribution, and ``enable_clear_lead``, ``enable_clear_joined`` and ``enable_clear_ref``).
 - ``inu_tnr`` moves its select only after its blend pipeline has drained. A fault that moves it early is caught by the ``inu_tnr`` unit test but by no top-level case, because no case brings the next frame, with other compander settings, while the previous frame's tail is still in that pipeline.
 - The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx`` and asserted for every slot in ``inu_stg_queue`` in every simulation (formal verification note, Helper invariants of ``inu_stg_queue``), but not proved, so traffic that no test drives could still break them. Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
@@ -54,8 +54,8 @@ Weaknesses
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - Two rules that the model checks decide are written only in the model check note: reference reads start at the frame's start of frame at the temporal filter, and a buffer's write-response count restarts at the start of the frame that writes it.
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
-- In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. Dense 64-pixel cases with the temporal filter on and the memory at 90% on the default and the (1280, 10, 8) builds gave no overflow with frames at least 2,000 cycles apart, and lost a frame to ``MISSING`` at the 1,300-cycle minimum period (see the context hold time below). ``overflow_dense_tnr`` reconstructs the outcome by holding the memory at 10% for one frame: the rest of that long frame is dropped from line 3, and the block follows the Errors section exactly there (output, DRAM and counters). A long exposure absent from the middle of a line has not been seen again, and the original case stays unexplained.
-- The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified.
+- In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. The overflow campaign (verification note, Stress runs) ran 1,855 cases in that setting. Of them, 95 overflowed, most losing the rest of a long frame from line 3 or 4, and every one followed the Errors section in output, DRAM and counters once the two rules that the campaign brought to light were stated. No long exposure was lost inside a line. The first differing beat of an overflowing frame lay inside its line in 45 of 301 overflowing cases and above the dropped line in 83, because the merge and the filters reach neighbouring pixels, so a first difference at line 3 beat 3 does not by itself show such a loss. The original case stays unexplained.
+- The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified. A long line that lost its tail may be written in part or not at all, so a run of such lines ending in a dropped rest gives the same outcome as the rest dropped from the first of them, and the kinds of drop that a case expects are the explanation that the search finds first.
 - The model writes every long line of a short frame that ended early to the ring. The interface note (Errors, Overflow) discards the lines that arrive after the join has finished the short frame, which no case reaches, because in every overflow case the long frame ends first.
 - The spatial filter's weight table is ready 51 cycles after a frame's first beat is taken and first read 74 cycles after it at the smallest ``WIDTH`` of 64. Nothing stops firmware from programming a ``WIDTH`` below 42, and the first windows of such a frame would read a partly built table. Only the assertion ``table_ready_at_use`` of ``inu_snr_wgt`` would show it, and no test runs such a width.
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.

@@ -111,6 +111,8 @@ Stress runs
 
 Before the release we ran the top-level cases again outside the suite, with new seeds and with variants that change one condition (output ready at 60 to 85%, idle gaps inside lines, long and short beats interleaved, the memory at 75% with 1 µs or 450-cycle latencies, random output stalls of up to 512 cycles), together with random legal cases of our own (odd heights, offsets at their limits, all three filters, register writes in the middle of a frame, on all three builds). The scripts were not committed. About 2,200 runs simulated about 15,000 output frames in about 75 M cycles. They found one fault of the design, a reference row clamped to the wrong colour at the bottom edge when ``HEIGHT`` is odd, which is fixed and covered by ``tnr_odd_height``, and one fault of the DRAM layout checker, fixed and covered by ``tnr_cut_ref_rows``. Every other failure was traced to an overflow from a memory too slow for the traffic, a frame dropped for want of a context under output stalls past the context budget (now stated in the interface note and run by ``ctx_stall_past``), or the timing of an injected error in the case generator, and the outcome was checked against the interface note (Errors) where the model does not follow it. These are in the known-issues list.
 
+The overflow campaign ran 4,298 random cases on the default build, with the seed and settings of each recorded and the script not committed. They covered dense timing with and without overlap, widths of 64 to 256 pixels, heights 8 to 16, stagger 0 to 8, the temporal and spatial filters on and off, the memory at 60 to 95% with latencies of 200 to 600 cycles, and output stalls of up to 512 cycles. Some had one frame with the memory at 5 to 40% or an output stall of 4,000 to 12,000 cycles. Of these, 1,855 had 64-pixel lines, the temporal filter on, 1 µs and the memory at 85 to 95%. A case that passed its plain run had no overflow, and every other case ran twice as an overflow case with every frame allowed to overflow. In all, 476 cases overflowed, all in long lines, because the short FIFO does not fill at these frame sizes. With the memory steady, 201 of the 202 that overflowed had the temporal filter on, whose reference rows add a write burst and at least one read burst to every line. Nine cases failed. Two showed rules that the Overflow section of the interface note did not state, for a long frame that loses its first beat and one that loses the rest of its lines below the stagger. Both are now stated and followed by the model, and ``overflow_long_sof``, ``overflow_long_sof_s0`` and ``overflow_long_rest_early`` run them. The other seven lost a frame for want of a context at the 1,300-cycle period, three of them with a 600-cycle latency, where the memory is too slow for the context budget, and each passed, counters included, once the case named the lost frame. No other departure and no hang was seen.
+
 Macro tilings
 -------------
 
