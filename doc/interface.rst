@@ -557,6 +557,7 @@ The input is never stalled, so overflow is the block's normal defence against an
 - A short frame that ends early, because its rest was dropped or a short start of frame cut it, releases its long frame when the join reaches the end of the short frame. Long lines of that long frame that arrive before that are written to the ring and never read, and later ones are discarded until the next long start of frame. The discarded lines record no class.
 - A long frame whose start of frame beat is dropped writes nothing to the ring. It records ``OVERFLOW`` and is discarded at once with its context, without ``MISSING``, and no short frame can pair with it. A short start of frame that would have paired with it is joined with the long exposure absent in a new context and records ``MISSING``.
 - The exception is a short start of frame taken in the cycle right after that dropped beat, which would have paired with the long frame had the beat been taken (at stagger 0, or at stagger 1 when that beat also ended its line). It takes over the discarded frame's context instead of a new one, so it needs no free context, takes no pending ``APPLY`` and carries ``MISSING`` as well as ``OVERFLOW``. Either way ``ERR_CNT`` counts one ``OVERFLOW`` and one ``MISSING``.
+- A long frame that loses the rest of its lines from its second line on goes on counting the lines that arrive at the port, and that count decides its pairing and its release as if it had taken them. The lines it lacks are absent.
 - Recovery needs nothing from firmware. The next start of frame of that exposure starts clean.
 
 Requests that meet

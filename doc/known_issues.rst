@@ -56,8 +56,8 @@ Weaknesses
 - ``stats_settings_b2b`` cannot show at the ports whether the next frame's first beat reaches the statistics tap within six cycles of the previous end of frame, the window of review case U5. On the RTL before the settings change the closest frames leave the output 44 cycles apart, and a frame with a long exposure follows at least 350 cycles after the frame before, which is close to one ring read latency of the case. These figures were not measured on the current RTL (design review, Review of the settings distribution, U5).
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
-- In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. Dense 64-pixel cases with the temporal filter on and the memory at 90% on the default and the (1280, 10, 8) builds gave no overflow with frames at least 2,000 cycles apart, and lost a frame to ``MISSING`` at the 1,300-cycle minimum period (see the context hold time below). ``overflow_dense_tnr`` reconstructs the outcome by holding the memory at 10% for one frame: the rest of that long frame is dropped from line 3, and the block follows the Errors section exactly there (output, DRAM and counters). A long exposure absent from the middle of a line has not been seen again, and the original case stays unexplained.
-- The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified.
+- In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. The overflow campaign (verification note, Stress runs) ran 1,855 cases in that setting. Of them, 95 overflowed, most losing the rest of a long frame from line 3 or 4, and every one followed the Errors section in output, DRAM and counters once the two rules that the campaign brought to light were stated. No long exposure was lost inside a line. The first differing beat of an overflowing frame lay inside its line in 45 of 301 overflowing cases and above the dropped line in 83, because the merge and the filters reach neighbouring pixels, so a first difference at line 3 beat 3 does not by itself show such a loss. The original case stays unexplained.
+- The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified. A long line that lost its tail may be written in part or not at all, so a run of such lines ending in a dropped rest gives the same outcome as the rest dropped from the first of them, and the kinds of drop that a case expects are the explanation that the search finds first.
 - The model has no timing, so a case names the point where the join has finished a short frame that ended early (``join_end``) and polls there until that frame has left. Where a case names none, the model writes every long line of that frame to the ring, which holds only when the long frame ends first. That is so in every overflow case, because a short frame whose rest was dropped ends only at the next short start of frame, which legal traffic sends after the next long start of frame. No case sends a short start of frame while the long frame of a short frame whose rest was dropped still arrives, so the discard of the later long lines is run only through a frame cut short (``cut_long_lead``).
 - The spatial filter's weight table is ready 51 cycles after a frame's first beat is taken and first read 74 cycles after it at the smallest ``WIDTH`` of 64. Nothing stops firmware from programming a ``WIDTH`` below 42, and the first windows of such a frame would read a partly built table. Only the assertion ``table_ready_at_use`` of ``inu_snr_wgt`` would show it, and no test runs such a width. Any ``WIDTH`` below 64 is already outside the range of the register map, and no test checks the promise of the interface note for fields outside their range (never a hang, a lost beat or a broken frame structure).
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
