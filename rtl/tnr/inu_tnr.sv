@@ -98,9 +98,20 @@ module inu_tnr
   logic [14:0] rd_c0_q;
   logic [23:0] rd_ginv_q;
 
-  // Current compander, behind a port register
+  // Settings behind a port register
   logic [15:0] cur_g_q;
   logic [23:0] cur_o_q;
+  logic [14:0] cur_c0_q;
+  logic [ColW-1:0] width_q;
+  logic [RowW-1:0] height_q;
+  logic [BurstAddrW-1:0] base_a_q;
+  logic [BurstAddrW-1:0] base_b_q;
+  logic [CodeW-1:0] cknee_q;
+  logic [7:0] cslope_q;
+  logic signed [7:0] dx_q;
+  logic signed [7:0] dy_q;
+  logic [11:0] scale_lo_q;
+  logic [11:0] scale_hi_q;
 
   ref_buf_t rb_q[2];
   logic rbuf;
@@ -119,8 +130,8 @@ module inu_tnr
   logic rd_row_failed;
 
   assign rbuf  = !wbuf_q;
-  assign pairs = cfg_i.width[ColW-1:1];
-  assign wbase = wbuf_q ? cfg_i.ref_base_b : cfg_i.ref_base_a;
+  assign pairs = width_q[ColW-1:1];
+  assign wbase = wbuf_q ? base_b_q : base_a_q;
 
   // INPUT REGISTER
   // Merged beats enter a two-entry FIFO, so the compander's first multiply and
@@ -166,8 +177,8 @@ module inu_tnr
   // geometry or base, or a write failure of the read buffer that is already known
   always_comb begin
     bypass = !rb_q[rbuf].written || cfg_i.after_enable || prev_bad_q ||
-        (rb_q[rbuf].width != cfg_i.width) || (rb_q[rbuf].height != cfg_i.height) ||
-        (rb_q[rbuf].base != (rbuf ? cfg_i.ref_base_b : cfg_i.ref_base_a)) ||
+        (rb_q[rbuf].width != width_q) || (rb_q[rbuf].height != height_q) ||
+        (rb_q[rbuf].base != (rbuf ? base_b_q : base_a_q)) ||
         (rb_q[rbuf].fail_cnt != '0) || rb_q[rbuf].fail_ovf;
   end
 
@@ -276,27 +287,39 @@ module inu_tnr
     end
   end
 
-  // The compander's product g * x and the sum with o take most of a cycle, which leaves no room
-  // for the input delay that a unit's ports are given in layout, so both settings are registered
-  // here. They follow cfg_i one cycle later, still two cycles ahead of a frame's first beat.
+  // A unit's input port leaves too little of the cycle for a multiply, an add or a compare, so
+  // every setting that feeds one is registered here. The copies follow cfg_i one cycle later and
+  // are read from F_SETUP2 on, two cycles ahead of a frame's first beat. The blend table feeds
+  // only a select and stays at the port.
   always_ff @(posedge clk_i) begin
     cur_g_q <= cfg_i.comp_g;
     cur_o_q <= cfg_i.comp_o;
+    cur_c0_q <= cfg_i.comp_c0;
+    width_q <= cfg_i.width;
+    height_q <= cfg_i.height;
+    base_a_q <= cfg_i.ref_base_a;
+    base_b_q <= cfg_i.ref_base_b;
+    cknee_q <= cfg_i.nr_cknee;
+    cslope_q <= cfg_i.nr_cslope;
+    dx_q <= cfg_i.tnr_dx;
+    dy_q <= cfg_i.tnr_dy;
+    scale_lo_q <= cfg_i.tnr_scale_lo;
+    scale_hi_q <= cfg_i.tnr_scale_hi;
   end
 
   // READ SETUP
   always_ff @(posedge clk_i) begin
-    if (state_q == F_SETUP1) begin
-      w3_q <= 14'(cfg_i.width) + 14'({cfg_i.width, 1'b0});
-    end
     if (state_q == F_SETUP2) begin
-      pref_q <= 5'((w3_q + 14'd511) >> 9);
+      w3_q <= 14'(width_q) + 14'({width_q, 1'b0});
       rbase_q <= rb_q[rbuf].base;
       rd_g_q <= rb_q[rbuf].g;
       rd_o_q <= rb_q[rbuf].o;
       rd_c0_q <= rb_q[rbuf].c0;
       rd_ginv_q <= rb_q[rbuf].ginv;
       wgen_q <= rb_q[wbuf_q].gen + 2'd1;
+    end
+    if (state_q == F_SETUP3) begin
+      pref_q <= 5'((w3_q + 14'd511) >> 9);
     end
   end
 
@@ -344,7 +367,7 @@ module inu_tnr
       end else if ((state_q == F_SETUP3) && (wbuf_q == 1'(b))) begin
         rb_q[b].written <= 1'b1;
         rb_q[b].width <= {pairs, 1'b0};
-        rb_q[b].height <= cfg_i.height;
+        rb_q[b].height <= height_q;
         rb_q[b].base <= wbase;
         rb_q[b].g <= cfg_i.comp_g;
         rb_q[b].o <= cfg_i.comp_o;
@@ -450,9 +473,9 @@ module inu_tnr
       .base_i        (rbase_q),
       .pref_i        (pref_q),
       .pairs_i       (pairs),
-      .height_i      (cfg_i.height),
-      .dx_i          (cfg_i.tnr_dx),
-      .dy_i          (cfg_i.tnr_dy),
+      .height_i      (height_q),
+      .dx_i          (dx_q),
+      .dy_i          (dy_q),
       .idle_o        (rd_idle),
       .done_rows_i   (rb_q[rbuf].done_rows),
       .writer_done_i (rb_q[rbuf].wdone),
@@ -498,11 +521,11 @@ module inu_tnr
       .rd_ginv_i  (rd_ginv_q),
       .cur_g_i    (cur_g_q),
       .cur_o_i    (cur_o_q),
-      .cur_c0_i   (cfg_i.comp_c0),
-      .cknee_i    (cfg_i.nr_cknee),
-      .cslope_i   (cfg_i.nr_cslope),
-      .scale_lo_i (cfg_i.tnr_scale_lo),
-      .scale_hi_i (cfg_i.tnr_scale_hi),
+      .cur_c0_i   (cur_c0_q),
+      .cknee_i    (cknee_q),
+      .cslope_i   (cslope_q),
+      .scale_lo_i (scale_lo_q),
+      .scale_hi_i (scale_hi_q),
       .blend_lut_i(cfg_i.blend_lut),
       .out_valid_o(out_valid_o),
       .out_o      (out_o),
@@ -587,7 +610,7 @@ module inu_tnr
   logic [BurstAddrW-1:0] rd_span;
   logic [BurstAddrW-1:0] rd_offset;
 
-  assign rd_span   = BurstAddrW'(pref_q) * BurstAddrW'(cfg_i.height);
+  assign rd_span   = BurstAddrW'(pref_q) * BurstAddrW'(height_q);
   assign rd_offset = rd_req_o.burst - rbase_q;
 
   logic rd_take;
