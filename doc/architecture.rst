@@ -149,7 +149,7 @@ The ring reader and the join of ``inu_stg`` read the geometry once, at the frame
 
 ``inu_snr`` drains. A filtered frame ends with its two-row flush, and the unit takes the next frame's first beat only after the frame's last filtered beat has left its pipeline, so no frame boundary is ever inside it. A bypassed frame has no flush and no stage behind the input that reads settings. The unit then points its select at the new context and holds the first beat for two cycles until the struct shows it, which is all that the settings add to a frame start. The settings that feed multipliers and wide adds (knee, slope, scales, compander) are registered once behind the port for timing. The first step of a frame needs them three cycles after its beat is taken, so the register adds no stall.
 
-``inu_tnr`` moves its select only once its 49-stage blend pipeline and its reference reader have drained, because after a frame's last beat only that pipeline reads settings (the reference writer keeps the burst address that it took with the frame's first code, and the next frame's read needs only that frame's settings and the stored settings of its buffer), so a frame's first beat is taken five cycles after it reaches the unit's input FIFO or after the previous frame has drained, whichever is later. It keeps ``COMP_G`` and ``COMP_O`` in a register behind the port, because the compander's product and sum leave no room for the input delay that layout gives a unit's ports.
+``inu_tnr`` moves its select only once its 49-stage blend pipeline and its reference reader have drained, because after a frame's last beat only that pipeline reads settings (the reference writer keeps the burst address that it took with the frame's first code, and the next frame's read needs only that frame's settings and the stored settings of its buffer), so a frame's first beat is taken five cycles after it reaches the unit's input FIFO or after the previous frame has drained, whichever is later. Every setting that feeds a multiply, an add or a compare (geometry, reference bases, offsets, compander, knee, slope and scales) is kept in a register behind the port, because that arithmetic leaves no room for the input delay that layout gives a unit's ports. The registers show the new context from the second of the three setup cycles after the select, ahead of the first beat, so they add no stall. The blend table and the enables are read at the port.
 
 The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms these products once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table holds 49 entries of 8 bits: the axial, diagonal and green-diagonal classes by the 16 range entries, and one entry for the centre tap, whose difference is always zero. One multiplier writes an entry a cycle from the cycle the first beat is taken, so the table is ready 51 cycles later. The frame's first window reaches the table no earlier than 74 cycles after that beat, because it needs two lines of at least 32 beats and the pipeline in front of the table, so the table costs no stall. The previous frame has drained before the build starts, so one table serves, and a second one for its flush would only add 392 flip-flops.
 
