@@ -12,28 +12,31 @@ Targets
 Failing tests
 -------------
 
-- ``enable_clear_cut_short`` fails at its poll after frame 2. Frame 1 is cut after 5 short lines and 11 beats, and frame 2's short start of frame arrives while ``ENABLE`` is clear. The interface note makes that start of frame end frame 1 (Configuration and shadowing), but frame 1 stops at the output after 105 of its 192 beats (the spatial filter is two lines behind), and ``FRAME_STATUS`` stays at one frame until the poll times out after 400,000 cycles. Without the poll (run outside the suite) frame 1 ends at cycle 6,118, 201 cycles after the next short start of frame, which is taken with ``ENABLE`` set, instead of after frame 2's short start of frame at cycle 3,023, and every beat, DRAM byte and counter matches the model. With ``ENABLE`` left clear the frame would never leave. A long start of frame that arrives while ``ENABLE`` is clear follows the note (``enable_clear_cut_long``, ``enable_clear_unpaired``).
+- ``enable_clear_cut_short`` fails at its poll after frame 2. Frame 1 is cut after 5 short lines and 11 beats, and frame 2's short start of frame arrives while ``ENABLE`` is clear. The interface note makes that start of frame end frame 1 (Configuration and shadowing), but frame 1 stops at the output after 105 of its 192 beats (the spatial filter is two lines behind), and ``FRAME_STATUS`` stays at one frame until the poll times out after 400,000 cycles. Without the poll (run outside the suite) frame 1 ends at cycle 6,118, 201 cycles after the next short start of frame, which is taken with ``ENABLE`` set, instead of after frame 2's short start of frame at cycle 3,023, and every beat, DRAM byte and counter matches the model. With ``ENABLE`` left clear the frame would never leave. A long start of frame that arrives while ``ENABLE`` is clear follows the note (``enable_clear_cut_long``, ``enable_clear_unpaired``). This is a hang of that frame's output for as long as ``ENABLE`` stays clear, so it holds back a release. A fix needs ``inu_rx`` to tell the join of ``inu_stg`` that the short frame has ended when it discards the start of frame, which changes both units and their layouts.
 
 Layout and gate-level check
 ---------------------------
 
-The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``), and its attempts count afresh on the RTL in which every unit takes its own settings. ``inu_mem``, ``inu_rx``, ``inu_stat`` and ``inu_stg`` meet every criterion in their first attempt on that RTL. ``inu_mrg`` missed hold in its first, and the other three have had one attempt each, not finished, so release 1.0 is not declared. The runs are in the README.
+The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). Attempts count afresh on the RTL in which every unit takes its own settings, two per unit. The runs are in the README (Layout), and release 1.0 is not declared because of the misses below.
 
-- ``inu_mrg`` (attempt 1) is routed with every net and no DRC violation and meets setup at both corners (+545.9 ps at WC), but misses hold at BC: -8.5 ps worst, -232.6 ps total, at paths from settings registers into the metric pipeline, from the metric into the window's RAM macros and from the ghost-table input port. Hold was repaired to the 10 ps margin before routing (+10.1 ps after global routing), and the routed wires at the fast corner took more than that margin. A second attempt needs a larger margin or hold repair after routing.
-- ``inu_csr`` (attempt 1) repaired hold with 93 buffers and met setup and hold after global routing (+9.6 ps setup at WC, +16.8 ps hold), and was stopped at the start of detailed routing for memory, because the detailed routing of ``inu_mrg`` and ``inu_stg`` took about 10 GB each on a machine of 24 GB. Its setup margin is the smallest of the units.
-- ``inu_snr`` (attempt 1) repaired hold with 2,171 buffers and met setup and hold after global routing (+242.8 ps setup at WC), and ran to global routing only. ``inu_tnr`` (attempt 1) was stopped in global placement for memory.
-- ``inu_snr`` (85,092 cells) and ``inu_tnr`` (79,827 cells) are the largest units, and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage. On a shared machine of 24 GB, detailed routing of a unit took 5 to 10 GB and about an hour for 15,000 cells, so neither was routed beside the other layouts.
+- ``inu_mrg`` misses hold at BC after two attempts. Attempt 1 routed every net with no DRC violation and met setup at both corners (+545.9 ps at WC), but hold at BC was -8.5 ps worst and -232.6 ps total, on paths from settings registers into the metric pipeline, from the metric into the window's RAM macros and from the ghost-table input port. Hold had been repaired to the 10 ps margin on the wires estimated after global routing (+10.1 ps), and the routed wires took more. Attempt 2 took the routed layout of attempt 1, extracted its wires, repaired hold on them (33 buffers for 118 endpoints, -8.5 ps to +10.3 ps) and routed again, in a script run through the flow's ``run`` step on a copy rather than through ``make pnr``. The second detailed routing lost the connectivity of nets whose wires the repair had split (``checkConnectivity``) and ended in a crash of OpenROAD, so the step was not kept in the flow. The best figure is attempt 1: hold -8.5 ps at BC, 0 DRC.
+- ``inu_csr`` is not routed after two attempts. Both ran from the same global routing, which met setup and hold (+9.6 ps setup at WC, the smallest margin of the units, and +16.8 ps hold, with 93 hold buffers). Attempt 1 was stopped at the start of detailed routing for memory. Attempt 2 ended its first pass with 13,889 violations at a peak of 16.7 GB and was still in its second pass, an hour per pass on a loaded machine, when the session ended. The best figure is the global routing.
+- ``inu_snr`` is not routed after two attempts. Attempt 1 met setup and hold after global routing (+242.8 ps setup at WC, hold repaired with 2,171 buffers, 90,175 cells). In attempt 2 its detailed routing reached 8.5 GB at 10% of the first iteration, beside ``inu_csr`` at 13 GB, and was stopped for memory. The detailed routing of ``inu_mrg`` (32,000 cells) peaked at 10.9 GB and that of ``inu_csr`` (54,000 cells) at 16.7 GB, so ``inu_snr`` (90,000 cells) needs more than a machine of 24 GB holds beside anything else. The best figure is the global routing of attempt 1.
+- ``inu_tnr`` is not routed after two attempts. Attempt 1 was stopped in global placement for memory. Attempt 2, on the RTL before its settings registers, repaired hold with 547 buffers and missed setup after global routing by 7.2 ps at WC (total -10.9 ps, 12 endpoints), on paths from the settings port (``tnr_scale_lo``) into the blend pipeline, and was stopped before detailed routing for memory. The RTL now keeps every setting that feeds arithmetic in a register behind the port: after synthesis the worst path from that port has +875.7 ps instead of +48.0 ps. A run on that RTL was stopped in global routing for memory, so its layout figures are still to come.
+- ``inu_snr`` and ``inu_tnr`` are the largest units (84,918 and 79,870 cells in ``make synth``), and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage, so a reduced build does not help.
+- The rows of ``inu_rx``, ``inu_stat``, ``inu_stg`` and ``inu_mrg`` were run before ``syn/constraint.sdc`` timed a unit's ``rst_ni``. Those runs took ``rst_ni`` as a false path, as at the top, although a unit's reset comes from the synchronizer in ``inu_top`` on the same clock, so their recovery and removal checks were not made. ``inu_mem`` was run again with the reset timed and met (recovery +1,066.9 ps at WC, removal +36.0 ps at WC and +17.7 ps at BC). The other units need the same run before a release.
+- ``make synth`` is not repeatable to the cell: two runs on the same RTL of ``inu_snr`` and ``inu_csr`` gave 85,092 and 86,072 cells for ``inu_snr`` and 54,701 and 54,577 for ``inu_csr``. Each unit's layout synthesizes the unit again on its own, so its cell count differs from the ``make synth`` table too.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). On an earlier netlist, output beat 4 of the first frame had unknown pixel bits from an unknown start, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The smoke case from an unknown start was not run on the final netlist, so that start is covered only by the reset check of the whole netlist, which passes.
-- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The final netlist has 304,469 cells.
+- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The final netlist has 304,325 cells.
 
 Area
 ----
 
 The block goes into a SoC where SRAM is the largest cost, so these units are listed because their logic area is out of proportion to their job (figures from ``make synth``, standard cells only).
 
-- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,186 flip-flops, 54,701 cells and 7,112 µm² or 18% of the standard-cell area. Removing the committed set saved 1,933 flip-flops, but the unit grew by 5,660 cells and 59 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
-- ``inu_tnr`` takes 11,134 µm² (28%) with 11,628 flip-flops. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
-- ``inu_snr`` takes 10,687 µm² and 85,092 cells. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
+- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,186 flip-flops, 54,577 cells and 7,091 µm² or 18% of the standard-cell area. Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
+- ``inu_tnr`` takes 11,172 µm² (28%) with 11,791 flip-flops. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
+- ``inu_snr`` takes 10,684 µm² and 84,918 cells. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
 - The ring reader and the join of ``inu_stg`` each take a select and a geometry struct, although both always name the same context, so one select would do.
 
 Weaknesses
@@ -42,6 +45,7 @@ Weaknesses
 - The cover statement ``cover_clear_kill`` of ``inu_stat_zone`` (a zone update killed by the clear of its bank) is reached only by the ``inu_stat`` unit testbench. It needs the end of frame of a frame discarded under ``STAT_LOCK`` and the next frame's first two beats on three consecutive cycles at the statistics tap, with a ``ZONE_W`` of 2. No top-level case brings two frames that close to the merge output (see ``stats_settings_b2b`` below).
 - ``overflow_long_sof`` runs the short start of frame that takes over the context of a long frame whose start of frame beat was dropped (interface note, Overflow), and one that comes a cycle too late for it. The case reaches the drop by holding every memory request until the ring write buffer is full, which must happen within its 24-line frames, and the two outcomes differ at the ports only in the error classes of ``FRAME_STATUS``. That the takeover allocates no context, so that it needs no free one and takes no pending ``APPLY``, is checked only in the ``inu_rx`` unit test, because no case has every context held or an ``APPLY`` pending in that cycle.
 - ``tnr_settings_b2b`` brings a frame to ``inu_tnr`` while the previous frame's last pixels are still in its blend pipeline only where that frame has no long exposure, so it is a bad frame (``MISSING``). In runs outside the suite, a next frame with both exposures never got there at 1 µs latency, with the output always ready or ready in 50 or 70% of the cycles. With a 16-cycle memory and the output ready in 60 or 70% of the cycles it got there behind the bypassed first frame in every seed tried, and behind a filtered frame in one seed of three.
+- A frame cut short is ended by the next start of frame of its exposure (interface note, Errors), as the requirements ask. If the sensor stops in the middle of a frame and sends no further start of frame, the cut frame stays in the block, because nothing else tells the block that the frame has ended.
 - The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx`` and asserted for every slot in ``inu_stg_queue`` in every simulation (formal verification note, Helper invariants of ``inu_stg_queue``), but not proved, so traffic that no test drives could still break them. Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
 - While a ring burst waits for its write data, ``inu_mem`` issues no new read. A memory too slow for the input rate can therefore hold reads back for as long as it stays slow. Reads then wait, and the short FIFO absorbs the delay.
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.

@@ -292,7 +292,7 @@ Sign-off
    * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
      - Test plan: Code coverage
      - ``make coverage``, which fails below 90% or on a missed cover point. ``dv/coverage_waivers.txt`` holds no waiver.
-     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 15 of 16 RTL cover statements (``make coverage``)
+     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 16 of 16 RTL cover statements (``make coverage``)
      - met
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification
@@ -312,8 +312,8 @@ Sign-off
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
      - ``make pnr``.
-     - ``inu_mem``, ``inu_rx``, ``inu_stg`` and ``inu_stat`` routed on the final RTL with 0 DRC violations and setup and hold met at WC and BC. ``inu_mrg`` routed, hold -8.5 ps at BC. ``inu_csr`` and ``inu_snr`` met setup and hold after global routing, ``inu_tnr`` was not placed
-     - missed, because four units have no layout that meets every criterion (README: Layout)
+     - ``inu_mem``, ``inu_rx``, ``inu_stg`` and ``inu_stat`` routed with 0 DRC violations and setup and hold met at WC and BC, ``inu_mem`` also with its reset timed. ``inu_mrg`` routed, hold -8.5 ps at BC after two attempts. ``inu_csr`` met setup and hold after global routing and did not finish detailed routing. ``inu_snr`` and ``inu_tnr`` not routed for memory
+     - missed (README: Layout, and Known issues)
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
      - README: Measured results
      - ``make gls``: the reset check from unknown state and the ``gls_smoke`` case against the reference model, in Icarus on the ``make synth`` netlist.
@@ -321,13 +321,13 @@ Sign-off
      - met, with the smoke case started from known flip-flop values (known issues)
    * - Every timing exception has a reason.
      - README: Layout
-     - The one exception of ``syn/constraint.sdc``, a false path from ``rst_ni``, carries its reason (the reset enters a two-stage synchronizer).
+     - The one exception of ``syn/constraint.sdc``, a false path from ``rst_ni`` at the top, carries its reason (the reset enters a two-stage synchronizer). A unit laid out as its own top times its ``rst_ni`` as an input.
      -
      - met
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 999 s on two cores with the other cores loaded
+     - 1,366 s on two cores with the other cores loaded
      - met
    * - A release has every feature and no known data corruption or hang.
      - Known issues

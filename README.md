@@ -25,6 +25,7 @@ Inuvik-ISP is a raw-domain HDR merge and denoise engine for 3840-pixel staggered
 - Motion-adaptive temporal filter against a 12-bit companded reference in DRAM, with a global offset of up to ±64 pixels.
 - 5x5 same-colour spatial range filter on companded codes.
 - Per-frame 256-bin log histogram and 16x9 zone averages, double-buffered.
+- AXI4 master with 128-bit data and 40-bit addresses for the four streams, up to 16 outstanding 256-byte read bursts, arbitration by line deadline, and error responses that mark the frame bad without stopping the engine.
 - APB4 registers, shadowed through three frame contexts, interrupts and error counters.
 
 ## Layout
@@ -57,7 +58,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 17 minutes on two cores (999 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone, while two layouts loaded the machine): lint 12 s, elab 27 s, test 464 s, coverage 4 s, formal 51 s, mutants 441 s, and it ended with `154 passed, 0 failed`. It has not been timed on an idle machine. That run came before the build in between, which adds one build of the top (157 s with coverage on one core of a loaded machine), three cases of about 18 s in all, and one build each to `make lint` (8 s) and `make elab` (13 s). `.ci/run` has not been timed with it.
+`.ci/run` took 23 minutes on two cores (1,366 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the final RTL, while a layout, `make synth` and `make gls` loaded the machine): lint 21 s, elab 29 s, test 744 s, coverage 4 s, formal 50 s, mutants 518 s, and it ended with `167 passed, 0 failed`, with `enable_clear_cut_short` reported as an expected failure. It has not been timed on an idle machine.
 
 ## Measured results
 
@@ -69,62 +70,70 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Temporal noise above the merge knee, ratio 16, same settings | at least 2.4 times after 12 frames | 2.63 (model 2.63) | `make test` (`noise_highlight`) |
 | Temporal noise across the merge knee, ratio 16, same settings | at least 2.4 times after 12 frames | 2.59 (model 2.59) | `make test` (`noise_knee`) |
 | Motion above the knee, ratio 16, edge of about 10 sigma | project check from the design review: blend factor of moving pixels at least 0.95, of still pixels at most 0.30 | 0.983 and 0.251 | `make test` (`tnr_motion_highlight`) |
-| Companding error | below 0.25 sigma at every level | worst 0.164 sigma over 16 octave bins | `make test` (`accuracy`) |
+| Companding error, code step 0.5 sigma | below 0.25 sigma at every level | worst 0.164 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | calculation: 450 MHz / (3,840 x 2,250 cycles), see known issues |
-| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.0 kbit (464,896 macro bits in 41 macros, 37,084 flip-flops) | `make synth` |
-| Clock, slow corner, after synthesis, before placement, data pins (reset recovery is timed by `make pnr`) | 450 MHz, no negative slack | worst setup slack +453.2 ps | `make synth` |
+| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.1 kbit (464,896 macro bits in 41 macros, 37,249 flip-flops) | `make synth` |
+| Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +512.6 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6) | `make synth` |
-| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | `inu_mem`, `inu_rx`, `inu_stg` and `inu_stat` met on the final RTL; `inu_mrg` routed, missing hold at BC by 8.5 ps; `inu_csr` and `inu_snr` met setup and hold after global routing and are not routed; `inu_tnr` not placed (see Layout below) | `make pnr` |
-| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 33 s, run 106 s) | `make gls` |
-| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 43 s, run 1,152 s) | `make gls` |
-| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 15 of 16 RTL cover statements | `make coverage` |
+| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | met by `inu_mem` (with its reset timed), `inu_rx`, `inu_stat` and `inu_stg`; `inu_mrg` routed, missing hold at BC by 8.5 ps; `inu_csr`, `inu_snr` and `inu_tnr` not routed (see Layout below) | `make pnr` |
+| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 33 s, run 88 s) | `make gls` |
+| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 37 s, run 868 s) | `make gls` |
+| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 16 of 16 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, seven deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the four builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
-| CI time, six targets | aims at half an hour | 999 s on two cores, other cores loaded | `.ci/run` |
+| CI time, six targets | aims at half an hour | 1,366 s on two cores, other cores loaded | `.ci/run` |
 
-The coverage figures are from one run of the whole suite with random initial state. The cover statement missed there, `cover_clear_kill` of `inu_stat_zone`, has since been reached by a new check of `unit/stat`, whose coverage build alone was run again.
+The coverage figures are from the `.ci/run` above, one run of the whole suite with random initial state.
 
 ### Area
 
-`make synth` keeps the eight units apart. Each unit now takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts) instead of five (architecture note, Settings distribution). The table gives each figure before that change and after it, as `before / after`, both from `make synth` on the default build. Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block went from 313,513 to 304,469 cells, from 41,876 to 40,267 µm² of standard cells and from 39,233 to 37,084 flip-flops, with 19,680 µm² of macros in both.
+`make synth` keeps the eight units apart. Each unit takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts). Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block has 304,325 cells, 40,288 µm² of standard cells, 37,249 flip-flops and 19,680 µm² of macros. Yosys's ABC does not give the same cells from run to run: three runs on the same `inu_snr` RTL gave 85,092, 86,072 and 84,918 cells, and two on the same `inu_stat` RTL 12,936 and 13,042. The table is from the last run.
 
 | Unit | Cells | Flip-flops | Macros | Macro bits | Standard cells (µm²) | Macros (µm²) | Input bits | Output bits |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| inu_rx | 18,514 / 15,773 | 792 / 975 | 0 | 0 | 2,047 / 1,773 | 0 | 5,983 / 1,238 | 163 / 165 |
-| inu_stg | 21,124 / 21,062 | 3,378 / 3,394 | 13 | 137,216 | 2,879 / 2,884 | 5,739 | 6,113 / 295 | 329 / 333 |
-| inu_mem | 2,153 / 2,153 | 569 / 569 | 0 | 0 | 353 / 353 | 0 | 628 / 628 | 415 / 415 |
-| inu_mrg | 33,059 / 32,906 | 3,489 / 3,572 | 8 | 65,536 | 4,389 / 4,388 | 2,752 | 5,944 / 348 | 47 / 51 |
-| inu_tnr | 81,841 / 79,827 | 11,900 / 11,628 | 4 | 24,576 | 11,417 / 11,134 | 1,009 | 6,071 / 577 | 325 / 327 |
-| inu_snr | 94,819 / 85,092 | 6,624 / 6,386 | 8 | 196,608 | 11,803 / 10,687 | 8,250 | 5,941 / 342 | 47 / 49 |
-| inu_stat | 12,943 / 12,936 | 2,360 / 2,372 | 8 | 40,960 | 1,933 / 1,935 | 1,930 | 5,945 / 111 | 74 / 76 |
-| inu_csr | 49,041 / 54,701 | 10,119 / 8,186 | 0 | 0 | 7,053 / 7,112 | 0 | 195 / 197 | 8,103 / 2,229 |
-| top level | 19 / 19 | 2 / 2 | 0 | 0 | 2 / 2 | 0 | | |
+| inu_rx | 15,773 | 975 | 0 | 0 | 1,773 | 0 | 1,238 | 165 |
+| inu_stg | 21,062 | 3,394 | 13 | 137,216 | 2,884 | 5,739 | 295 | 333 |
+| inu_mem | 2,153 | 569 | 0 | 0 | 353 | 0 | 628 | 415 |
+| inu_mrg | 32,906 | 3,572 | 8 | 65,536 | 4,388 | 2,752 | 348 | 51 |
+| inu_tnr | 79,870 | 11,791 | 4 | 24,576 | 11,172 | 1,009 | 577 | 327 |
+| inu_snr | 84,918 | 6,386 | 8 | 196,608 | 10,684 | 8,250 | 342 | 49 |
+| inu_stat | 13,042 | 2,372 | 8 | 40,960 | 1,942 | 1,930 | 111 | 76 |
+| inu_csr | 54,577 | 8,186 | 0 | 0 | 7,091 | 0 | 197 | 2,229 |
+| top level | 24 | 4 | 0 | 0 | 3 | 0 | | |
 
-`inu_csr` lost 1,933 flip-flops but gained cells and 59 µm², because the three-way selects of each consumer's fields now sit in it, and a grant copies either the pending set or the newest context (see Known issues). `inu_rx` gained 183 flip-flops for the input stage and output FIFO that removed its input-to-output paths. `inu_snr` reads a 49-entry table of spatial-by-range weight products, built once per frame by one multiplier, instead of the 26 spatial-by-range multipliers of its two lanes.
+`inu_tnr` keeps every setting that feeds its arithmetic in its own registers behind the settings port (163 flip-flops), because the path from the port into its blend pipeline missed setup by 7.2 ps at WC after global routing.
 
 ### Layout
 
-Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every port has a maximum delay of 880 ps on both sides, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The minimum port delay is 32 ps, the fastest clock-to-output delay of the library's flip-flops at the BC corner, and hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing. Each figure is from one run of `make pnr UNIT=<unit>` on the RTL in which every unit takes its own settings, read by `syn/report.py` (worst slack in ps, no total negative slack in any routed run). The attempts count afresh on this RTL.
+Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The minimum port delay is 32 ps, the fastest clock-to-output delay of the library's flip-flops at the BC corner, and hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
 
-| Unit | Attempt | Cells | Utilization | Setup WC / BC | Hold WC / BC | Nets unrouted | DRC | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| inu_mem | 1 | 3,120 | 51% | +103.0 / +263.9 | +7.7 / +9.3 | 0 of 3,874 | 0 | met |
-| inu_rx | 1 | 16,044 | 32% | +465.1 / +889.9 | +32.6 / +13.9 | 0 of 17,436 | 0 | met |
-| inu_stat | 1 | 12,786 | 42% | +183.4 / +301.4 | +28.5 / +11.6 | 0 of 14,680 | 0 | met |
-| inu_mrg | 1 | 32,094 | 41% | +545.9 / +1,013.5 | +25.8 / -8.5 | 0 of 32,559 | 0 | missed: hold at BC, -8.5 ps worst and -232.6 ps total |
-| inu_stg | 1 | 22,935 | 26% | +99.6 / +271.0 | +30.2 / +15.2 | 0 of 24,943 | 0 | met |
-| inu_csr | 1 |  |  | +9.6 at WC after global routing | +16.8 after global routing | not routed | | unfinished: hold repaired with 93 buffers, stopped at the start of detailed routing for memory |
-| inu_snr | 1 | 90,175 | 41% | +242.8 at WC after global routing | +10.1 after global routing | not routed | | unfinished: hold repaired with 2,171 buffers, run to global routing only |
-| inu_tnr | 1 |  |  |  |  | not routed | | unfinished: stopped in global placement for memory |
+Each row is from `make pnr UNIT=<unit>`, read by `syn/report.py` (worst slack in ps; no routed run has a total negative slack other than the one given). Two attempts count per unit on the RTL in which every unit takes its own settings. Since these runs the RTL of the units has changed only in `inu_tnr` (its settings registers) and in assertions, which synthesis does not see (Yosys reads the same design before and after). The column Reset says whether the run timed the unit's `rst_ni`, which `syn/constraint.sdc` does only since the last `inu_mem` run.
 
-With each unit's own settings on its ports and the new hold constraints, hold repair adds tens to a few thousand buffers per unit (14 in `inu_mrg`, 62 in `inu_rx`, 93 in `inu_csr`, 94 in `inu_mem`, 250 in `inu_stat`, 1,696 in `inu_stg`, 2,171 in `inu_snr`) where the RTL before needed thousands (13,244 in `inu_csr`). On that earlier RTL, with the three contexts on every unit's ports and a 20 ps minimum port delay under the 50 ps uncertainty, only `inu_mem` met every criterion, in its third and fourth attempts.
+| Unit | Attempt | Cells | Utilization | Setup WC / BC | Hold WC / BC | Nets unrouted | DRC | Reset | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| inu_mem | 2 | 3,083 | 51% | +104.1 / +264.1 | +8.3 / +10.1 | 0 of 3,838 | 0 | timed | met |
+| inu_rx | 1 | 16,044 | 32% | +465.1 / +889.9 | +32.6 / +13.9 | 0 of 17,436 | 0 | not timed | met |
+| inu_stat | 1 | 12,786 | 42% | +183.4 / +301.4 | +28.5 / +11.6 | 0 of 14,680 | 0 | not timed | met |
+| inu_stg | 1 | 22,935 | 26% | +99.6 / +271.0 | +30.2 / +15.2 | 0 of 24,943 | 0 | not timed | met |
+| inu_mrg | 1 | 32,094 | 41% | +545.9 / +1,013.5 | +25.8 / -8.5 | 0 of 32,559 | 0 | not timed | missed: hold at BC, -8.5 ps worst, -232.6 ps total; attempt 2 (hold repair after routing, run on a copy of attempt 1's routed layout through the flow's `run` step) ended in a crash of the router |
+| inu_csr | 1 and 2 | | 44% | +9.6 at WC after global routing | +16.8 after global routing | not routed | 13,889 after the first pass | not timed | missed: detailed routing unfinished (peak 16.7 GB), stopped at the end of the session |
+| inu_snr | 1 and 2 | 90,175 | 41% | +242.8 at WC after global routing | +10.1 after global routing | not routed | | not timed | missed: detailed routing stopped for memory at 10% of its first pass |
+| inu_tnr | 1 and 2 | | 41% | -7.2 at WC after global routing (total -10.9) | +10.3 after global routing | not routed | | not timed | missed: setup after global routing, on the RTL before its settings registers; not routed for memory |
+
+The four units that met, and `inu_mrg` but for hold at BC, have every net routed with no DRC violation. `inu_mem` took 0.29 hours and 1.7 GB. Detailed routing took 10.9 GB for `inu_mrg` and 16.7 GB in its first pass for `inu_csr`, so `inu_snr` and `inu_tnr`, the largest units, did not fit on a machine of 24 GB beside the other runs (see Known issues).
 
 ## Release
 
-Release 1.0 is not declared, because a release must pass `make pnr` on every unit, and on the final RTL `inu_mem`, `inu_rx`, `inu_stat` and `inu_stg` do. `inu_mrg` is routed with no DRC violation but misses hold at BC by 8.5 ps, `inu_csr` and `inu_snr` met setup and hold after global routing and were not routed, and `inu_tnr` was stopped in placement, all in their first attempt on this RTL (see Known issues). Every feature of the requirements is built and tested (the traceability note lists the checks and the gaps), no known issue is a data corruption or a hang, `make synth` meets the clock and the storage target, and `make gls` passes on the netlist of the final RTL, the smoke case from flip-flops started at zero (see Known issues). The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
+Release 1.0 is not declared. A release must pass `make pnr` on every unit and have no known hang, and on the final RTL:
+
+- `inu_mem`, `inu_rx`, `inu_stat` and `inu_stg` meet every layout criterion. Only `inu_mem` has been run since a unit's reset is timed, and the other three need that run again.
+- `inu_mrg` misses hold at BC by 8.5 ps after two attempts. `inu_csr` met setup and hold after global routing, and its detailed routing did not finish in two attempts. `inu_snr` and `inu_tnr` have not been routed, because their detailed routing does not fit in the memory of the machine beside other runs. `inu_tnr`'s settings path that missed setup after global routing is now registered in the RTL, which has not been laid out since.
+- A frame cut short whose next start of frame arrives while `ENABLE` is clear stays in the block until a start of frame is taken with `ENABLE` set (`enable_clear_cut_short`, listed as an expected failure). That is a hang of that frame's output while `ENABLE` stays clear.
+
+Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target, and `make gls` passes on the netlist of the final RTL. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
 ## Known issues
 
