@@ -20,8 +20,8 @@ Layout and gate-level check
 The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). Attempts count afresh on the RTL in which every unit takes its own settings, two per unit. The runs are in the README (Layout), and release 1.0 is not declared because of the misses below.
 
 - ``inu_mrg`` misses hold at BC after two attempts. Attempt 1 routed every net with no DRC violation and met setup at both corners (+545.9 ps at WC), but hold at BC was -8.5 ps worst and -232.6 ps total, on paths from settings registers into the metric pipeline, from the metric into the window's RAM macros and from the ghost-table input port. Hold had been repaired to the 10 ps margin on the wires estimated after global routing (+10.1 ps), and the routed wires took more. Attempt 2 took the routed layout of attempt 1, extracted its wires, repaired hold on them (33 buffers for 118 endpoints, -8.5 ps to +10.3 ps) and routed again, in a script run through the flow's ``run`` step on a copy rather than through ``make pnr``. The second detailed routing lost the connectivity of nets whose wires the repair had split (``checkConnectivity``) and ended in a crash of OpenROAD, so the step was not kept in the flow. The best figure is attempt 1: hold -8.5 ps at BC, 0 DRC.
-- ``inu_csr`` is not routed after two attempts. Both ran from the same global routing, which met setup and hold (+9.6 ps setup at WC, the smallest margin of the units, and +16.8 ps hold, with 93 hold buffers). Attempt 1 was stopped at the start of detailed routing for memory. Attempt 2 ended its first pass with 13,889 violations at a peak of 16.7 GB and was still in its second pass, an hour per pass on a loaded machine, when the session ended. The best figure is the global routing.
-- ``inu_snr`` is not routed after two attempts. Attempt 1 met setup and hold after global routing (+242.8 ps setup at WC, hold repaired with 2,171 buffers, 90,175 cells). In attempt 2 its detailed routing reached 8.5 GB at 10% of the first iteration, beside ``inu_csr`` at 13 GB, and was stopped for memory. The detailed routing of ``inu_mrg`` (32,000 cells) peaked at 10.9 GB and that of ``inu_csr`` (54,000 cells) at 16.7 GB, so ``inu_snr`` (90,000 cells) needs more than a machine of 24 GB holds beside anything else. The best figure is the global routing of attempt 1.
+- ``inu_csr`` is not routed after two attempts. Both ran from the same global routing, which met setup and hold (+9.6 ps setup at WC, the smallest margin of the units, and +16.8 ps hold, with 93 hold buffers). Attempt 1 was stopped at the start of detailed routing for memory. Attempt 2 ended its first pass of detailed routing with 13,889 violations at 16.7 GB, and was stopped at 30% of its second pass (10,284 violations, 17.2 GB), because a pass took about an hour on a loaded machine and many more were needed. The best figure is the global routing.
+- ``inu_snr`` is not routed after two attempts. Attempt 1 met setup and hold after global routing (+242.8 ps setup at WC, hold repaired with 2,171 buffers, 90,175 cells). In attempt 2 its detailed routing reached 8.5 GB at 10% of the first iteration, beside ``inu_csr`` at 13 GB, and was stopped for memory. The detailed routing of ``inu_mrg`` (32,000 cells) peaked at 10.9 GB and that of ``inu_csr`` (54,000 cells) reached 17.2 GB, so ``inu_snr`` (90,000 cells) needs more than a machine of 24 GB holds beside anything else. The best figure is the global routing of attempt 1.
 - ``inu_tnr`` is not routed after two attempts. Attempt 1 was stopped in global placement for memory. Attempt 2, on the RTL before its settings registers, repaired hold with 547 buffers and missed setup after global routing by 7.2 ps at WC (total -10.9 ps, 12 endpoints), on paths from the settings port (``tnr_scale_lo``) into the blend pipeline, and was stopped before detailed routing for memory. The RTL now keeps every setting that feeds arithmetic in a register behind the port: after synthesis the worst path from that port has +875.7 ps instead of +48.0 ps. A run on that RTL was stopped in global routing for memory, so its layout figures are still to come.
 - ``inu_snr`` and ``inu_tnr`` are the largest units (84,918 and 79,870 cells in ``make synth``), and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage, so a reduced build does not help.
 - The rows of ``inu_rx``, ``inu_stat``, ``inu_stg`` and ``inu_mrg`` were run before ``syn/constraint.sdc`` timed a unit's ``rst_ni``. Those runs took ``rst_ni`` as a false path, as at the top, although a unit's reset comes from the synchronizer in ``inu_top`` on the same clock, so their recovery and removal checks were not made. ``inu_mem`` was run again with the reset timed and met (recovery +1,066.9 ps at WC, removal +36.0 ps at WC and +17.7 ps at BC). The other units need the same run before a release.

@@ -119,11 +119,11 @@ Each row is from `make pnr UNIT=<unit>`, read by `syn/report.py` (worst slack in
 | inu_stat | 1 | 12,786 | 42% | +183.4 / +301.4 | +28.5 / +11.6 | 0 of 14,680 | 0 | not timed | met |
 | inu_stg | 1 | 22,935 | 26% | +99.6 / +271.0 | +30.2 / +15.2 | 0 of 24,943 | 0 | not timed | met |
 | inu_mrg | 1 | 32,094 | 41% | +545.9 / +1,013.5 | +25.8 / -8.5 | 0 of 32,559 | 0 | not timed | missed: hold at BC, -8.5 ps worst, -232.6 ps total; attempt 2 (hold repair after routing, run on a copy of attempt 1's routed layout through the flow's `run` step) ended in a crash of the router |
-| inu_csr | 1 and 2 | | 44% | +9.6 at WC after global routing | +16.8 after global routing | not routed | 13,889 after the first pass | not timed | missed: detailed routing unfinished (peak 16.7 GB), stopped at the end of the session |
+| inu_csr | 1 and 2 | | 44% | +9.6 at WC after global routing | +16.8 after global routing | not routed | 13,889 after the first pass | not timed | missed: detailed routing stopped in its second pass (10,284 violations, 17.2 GB) |
 | inu_snr | 1 and 2 | 90,175 | 41% | +242.8 at WC after global routing | +10.1 after global routing | not routed | | not timed | missed: detailed routing stopped for memory at 10% of its first pass |
 | inu_tnr | 1 and 2 | | 41% | -7.2 at WC after global routing (total -10.9) | +10.3 after global routing | not routed | | not timed | missed: setup after global routing, on the RTL before its settings registers; not routed for memory |
 
-The four units that met, and `inu_mrg` but for hold at BC, have every net routed with no DRC violation. `inu_mem` took 0.29 hours and 1.7 GB. Detailed routing took 10.9 GB for `inu_mrg` and 16.7 GB in its first pass for `inu_csr`, so `inu_snr` and `inu_tnr`, the largest units, did not fit on a machine of 24 GB beside the other runs (see Known issues).
+The four units that met, and `inu_mrg` but for hold at BC, have every net routed with no DRC violation. `inu_mem` took 0.29 hours and 1.7 GB. Detailed routing took 10.9 GB for `inu_mrg` and over 17 GB for `inu_csr`, so `inu_snr` and `inu_tnr`, the largest units, did not fit on a machine of 24 GB beside the other runs (see Known issues).
 
 ## Release
 
