@@ -76,7 +76,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.1 kbit (464,896 macro bits in 41 macros, 37,249 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +512.6 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6) | `make synth` |
-| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | met by `inu_mem` and `inu_rx` (with their reset timed), `inu_stat` and `inu_stg`; `inu_mrg` routed, missing hold at BC by 8.5 ps; `inu_csr`, `inu_snr` and `inu_tnr` not routed (see Layout below) | `make pnr` |
+| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | met by `inu_mem`, `inu_rx` and `inu_stat` (with their reset timed) and `inu_stg`; `inu_mrg` routed, missing hold at BC by 8.5 ps; `inu_csr`, `inu_snr` and `inu_tnr` not routed (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 33 s, run 88 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 37 s, run 868 s) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 16 of 16 RTL cover statements | `make coverage` |
@@ -110,26 +110,26 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The minimum port delay is 32 ps, the fastest clock-to-output delay of the library's flip-flops at the BC corner, and hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
 
-Each row is from `make pnr UNIT=<unit>`, read by `syn/report.py` (worst slack in ps; no routed run has a total negative slack other than the one given). Two attempts count per unit on the RTL in which every unit takes its own settings. Since these runs the RTL of the units has changed only in `inu_tnr` (its settings registers) and in assertions, which synthesis does not see (Yosys reads the same design before and after). The column Reset says whether the run timed the unit's `rst_ni`, which `syn/constraint.sdc` does only since the last runs of `inu_mem` and `inu_rx`. Both met with it: recovery +1,066.9 ps and +873.0 ps at WC, removal +17.7 ps and +16.1 ps at BC.
+Each row is from `make pnr UNIT=<unit>`, read by `syn/report.py` (worst slack in ps; no routed run has a total negative slack other than the one given). Two attempts count per unit on the RTL in which every unit takes its own settings. Since these runs the RTL of the units has changed only in `inu_tnr` (its settings registers) and in assertions, which synthesis does not see (Yosys reads the same design before and after). The column Reset says whether the run timed the unit's `rst_ni`, which `syn/constraint.sdc` does only since the last runs of `inu_mem`, `inu_rx` and `inu_stat`. All three met with it: recovery +1,066.9, +873.0 and +794.8 ps at WC, removal +17.7, +16.1 and +43.4 ps at BC.
 
 | Unit | Attempt | Cells | Utilization | Setup WC / BC | Hold WC / BC | Nets unrouted | DRC | Reset | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | inu_mem | 2 | 3,083 | 51% | +104.1 / +264.1 | +8.3 / +10.1 | 0 of 3,838 | 0 | timed | met |
 | inu_rx | 2 | 15,986 | 32% | +421.0 / +867.9 | +13.9 / +11.1 | 0 of 17,382 | 0 | timed | met |
-| inu_stat | 1 | 12,786 | 42% | +183.4 / +301.4 | +28.5 / +11.6 | 0 of 14,680 | 0 | not timed | met |
+| inu_stat | 2 | 12,795 | 42% | +231.8 / +325.7 | +17.9 / +10.5 | 0 of 14,685 | 0 | timed | met |
 | inu_stg | 1 | 22,935 | 26% | +99.6 / +271.0 | +30.2 / +15.2 | 0 of 24,943 | 0 | not timed | met |
 | inu_mrg | 1 | 32,094 | 41% | +545.9 / +1,013.5 | +25.8 / -8.5 | 0 of 32,559 | 0 | not timed | missed: hold at BC, -8.5 ps worst, -232.6 ps total; attempt 2 (hold repair after routing, run on a copy of attempt 1's routed layout through the flow's `run` step) ended in a crash of the router |
 | inu_csr | 1 and 2 | | 44% | +9.6 at WC after global routing | +16.8 after global routing | not routed | 13,889 after the first pass | not timed | missed: detailed routing stopped in its second pass (10,284 violations, 17.2 GB) |
 | inu_snr | 1 and 2 | 90,175 | 41% | +242.8 at WC after global routing | +10.1 after global routing | not routed | | not timed | missed: detailed routing stopped for memory at 10% of its first pass |
 | inu_tnr | 1 and 2 | | 41% | -7.2 at WC after global routing (total -10.9) | +10.3 after global routing | not routed | | not timed | missed: setup after global routing, on the RTL before its settings registers; not routed for memory |
 
-The four units that met, and `inu_mrg` but for hold at BC, have every net routed with no DRC violation. `inu_mem` took 0.29 hours and 1.7 GB, `inu_rx` 0.64 hours and 5.6 GB. Detailed routing took 10.9 GB for `inu_mrg` and over 17 GB for `inu_csr`, so `inu_snr` and `inu_tnr`, the largest units, did not fit on a machine of 24 GB beside the other runs (see Known issues).
+The four units that met, and `inu_mrg` but for hold at BC, have every net routed with no DRC violation. `inu_mem` took 0.29 hours and 1.7 GB, `inu_rx` 0.64 hours and 5.6 GB, `inu_stat` 0.83 hours and 6.2 GB. Detailed routing took 10.9 GB for `inu_mrg` and over 17 GB for `inu_csr`, so `inu_snr` and `inu_tnr`, the largest units, did not fit on a machine of 24 GB beside the other runs (see Known issues).
 
 ## Release
 
 Release 1.0 is not declared. A release must pass `make pnr` on every unit and have no known hang, and on the final RTL:
 
-- `inu_mem`, `inu_rx`, `inu_stat` and `inu_stg` meet every layout criterion. `inu_mem` and `inu_rx` have been run again since a unit's reset is timed, and the other two need that run.
+- `inu_mem`, `inu_rx`, `inu_stat` and `inu_stg` meet every layout criterion. `inu_mem`, `inu_rx` and `inu_stat` have been run again since a unit's reset is timed, and `inu_stg` needs that run.
 - `inu_mrg` misses hold at BC by 8.5 ps after two attempts. `inu_csr` met setup and hold after global routing, and its detailed routing did not finish in two attempts. `inu_snr` and `inu_tnr` have not been routed, because their detailed routing does not fit in the memory of the machine beside other runs. `inu_tnr`'s settings path that missed setup after global routing is now registered in the RTL, which has not been laid out since.
 - A frame cut short whose next start of frame arrives while `ENABLE` is clear stays in the block until a start of frame is taken with `ENABLE` set (`enable_clear_cut_short`, listed as an expected failure). That is a hang of that frame's output while `ENABLE` stays clear.
 
