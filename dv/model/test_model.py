@@ -159,12 +159,21 @@ def small_model(stagger):
     return m
 
 
+def send_line(m, dest, sof, value, tag=0, beats=32, next_cycle=False):
+    """One line of a 64-pixel frame, every pixel at value; fewer beats leave it without its last."""
+    for k in range(beats):
+        m.beat(dest, value, value, int(sof and k == 0), int(k == 31), tag, next_cycle and k == 0)
+
+
+def ring_lines(m):
+    return sum(1 for r in m.dram if r[0].startswith("ring"))
+
+
 def test_pairing():
     m = small_model(1)
 
     def line(dest, sof, value):
-        for k in range(32):
-            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), 0)
+        send_line(m, dest, sof, value)
 
     # long leads by two lines at the short start of frame
     for y in range(2):
@@ -187,8 +196,7 @@ def test_pairing_kept():
     missing, geom_l, geom_s = (regs.ERR_BIT[k] for k in ("MISSING", "GEOM_L", "GEOM_S"))
 
     def line(dest, sof, value, beats=32):
-        for k in range(beats):
-            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), 0)
+        send_line(m, dest, sof, value, beats=beats)
 
     # one long line, a short frame of one beat, then the short frame that pairs at two lines
     line(im.LONG, True, 100)
@@ -268,8 +276,7 @@ def test_long_sof_drop():
     m.drops = {(im.LONG, 1): {(0, 0)}, (im.LONG, 2): {(0, 0)}, (im.LONG, 3): {(0, 0)}}
 
     def line(dest, sof, tag, next_cycle=False):
-        for k in range(32):
-            m.beat(dest, 100, 100, int(sof and k == 0), int(k == 31), tag, next_cycle and k == 0)
+        send_line(m, dest, sof, 100, tag, next_cycle=next_cycle)
 
     def frame(tag, short_after):
         # short_after: 1 for the short start of frame in the cycle after the long one, 2 for later,
@@ -308,8 +315,7 @@ def test_enable_mid_frame():
     missing = regs.ERR_BIT["MISSING"]
 
     def line(dest, sof, value):
-        for k in range(32):
-            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), 0)
+        send_line(m, dest, sof, value)
 
     # cleared in a joined frame: the frame goes on to its end
     for y in range(2):
@@ -344,8 +350,7 @@ def test_disabled_start_of_frame():
     missing, geom_l, geom_s = (regs.ERR_BIT[k] for k in ("MISSING", "GEOM_L", "GEOM_S"))
 
     def line(dest, sof, value, beats=32):
-        for k in range(beats):
-            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), 0)
+        send_line(m, dest, sof, value, beats=beats)
 
     # a long frame without a partner, cut by a long start of frame while disabled, is released
     for y in range(3):
@@ -375,11 +380,8 @@ def test_disabled_start_of_frame():
 
 def test_join_end():
     m = small_model(2)
-    ring = lambda: sum(1 for r in m.dram if r[0].startswith("ring"))  # noqa: E731
-
     def line(dest, sof, value, tag):
-        for k in range(32):
-            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), tag)
+        send_line(m, dest, sof, value, tag)
 
     for y in range(2):
         line(im.LONG, y == 0, 100, 0)
@@ -392,27 +394,24 @@ def test_join_end():
     # a short start of frame cuts frame 0, which leaves once the join has finished it
     line(im.SHORT, True, 25, 1)
     line(im.LONG, False, 100, 0)
-    assert not m.outputs and ring() == 6
+    assert not m.outputs and ring_lines(m) == 6
     m.run_one(("FAULT", 0, "join_end", 0, 0))
     assert m.join_ends == [0] and len(m.outputs) == 1 and len(m.outputs[0].data) == 3
 
     # later long lines of frame 0 are discarded, and the next long frame goes to the ring
     line(im.LONG, False, 100, 0)
     line(im.LONG, False, 100, 0)
-    assert ring() == 6
+    assert ring_lines(m) == 6
     line(im.LONG, True, 100, 2)
-    assert ring() == 7 and m.err_cnt[regs.ERR_BIT["GEOM_L"]] == 0
+    assert ring_lines(m) == 7 and m.err_cnt[regs.ERR_BIT["GEOM_L"]] == 0
 
 
 def test_join_end_dropped():
     m = small_model(2)
     m.drops = {(im.SHORT, 0): {(3, 0)}}
     geom_s = regs.ERR_BIT["GEOM_S"]
-    ring = lambda: sum(1 for r in m.dram if r[0].startswith("ring"))  # noqa: E731
-
     def line(dest, sof, value, tag):
-        for k in range(32):
-            m.beat(dest, value, value, int(sof and k == 0), int(k == 31), tag)
+        send_line(m, dest, sof, value, tag)
 
     # the rest of frame 0 is dropped from short line 3, and its long frame ends first
     for y in range(2):
@@ -422,7 +421,7 @@ def test_join_end_dropped():
         if y + 2 < 8:
             line(im.LONG, False, 100, 0)
     m.run_one(("FAULT", 0, "join_end", 0, 0))
-    assert m.join_ends == [] and not m.outputs and ring() == 8
+    assert m.join_ends == [] and not m.outputs and ring_lines(m) == 8
 
     # the next short start of frame ends frame 0, with no geometry class
     line(im.LONG, True, 100, 1)
@@ -430,7 +429,7 @@ def test_join_end_dropped():
     assert not m.outputs
     line(im.SHORT, True, 25, 1)
     assert len(m.outputs) == 1 and len(m.outputs[0].data) == 3 and m.outputs[0].err == "1"
-    assert m.err_cnt[geom_s] == 0 and ring() == 10
+    assert m.err_cnt[geom_s] == 0 and ring_lines(m) == 10
     m.run_one(("FAULT", 0, "join_end", 0, 0))
     assert m.join_ends == [0]
 
