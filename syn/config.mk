@@ -45,6 +45,12 @@ endif
 # Hold is repaired before detailed routing on estimated wires; the margin keeps the routed
 # result clear of the small residue that real wires bring at the fast corner.
 export HOLD_SLACK_MARGIN = 10
+# In inu_mrg the routed wires at BC took up to 18.5 ps more hold than the estimate (paths from
+# its settings registers into the metric pipeline and into the window's macros), so it repairs
+# to a larger margin. Its setup slack after routing was over 500 ps.
+ifeq ($(UNIT),inu_mrg)
+export HOLD_SLACK_MARGIN = 40
+endif
 # The flow stops hold repair when new buffers reach 20% of the cells or after 10,000 passes. A
 # unit as its own top has hundreds of input ports, most of them straight into a register, so
 # syn/platform.tcl raises both limits.
