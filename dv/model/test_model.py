@@ -378,6 +378,79 @@ def test_disabled_start_of_frame():
     assert len(m.outputs) == 2 and len(m.outputs[1].data) == 4 and m.err_cnt[geom_s] == 1
 
 
+def test_no_context_cut():
+    m = small_model(2)
+    missing, geom_l, geom_s = (regs.ERR_BIT[k] for k in ("MISSING", "GEOM_L", "GEOM_S"))
+
+    def line(dest, sof, value, tag, beats=32):
+        send_line(m, dest, sof, value, tag, beats)
+
+    def refuse(tag, dest):
+        m.run_one(("FAULT", tag, "no_context", dest, 0))
+
+    # short frame 0 cut in the middle of line 3, its long frame complete
+    for y in range(2):
+        line(im.LONG, y == 0, 100, 0)
+    for y in range(3):
+        line(im.SHORT, y == 0, 25, 0)
+        line(im.LONG, False, 100, 0)
+    line(im.SHORT, False, 25, 0, beats=5)
+    for y in range(3):
+        line(im.LONG, False, 100, 0)
+    assert not m.outputs and ring_lines(m) == 8
+
+    # both starts of frame of frame 1 find every context held, and the short one ends frame 0
+    refuse(1, im.LONG)
+    refuse(1, im.SHORT)
+    line(im.LONG, True, 100, 1)
+    line(im.LONG, False, 100, 1)
+    assert not m.outputs and m.err_cnt[missing] == 1 and ring_lines(m) == 8
+    line(im.SHORT, True, 25, 1)
+    assert len(m.outputs) == 1 and len(m.outputs[0].data) == 4 and m.outputs[0].err == "1"
+    assert m.outputs[0].ctx.err == 1 << geom_s
+    assert m.err_cnt[missing] == 2 and m.err_cnt[geom_s] == 1 and m.err_cnt[geom_l] == 0
+    for y in range(3):
+        line(im.SHORT, False, 25, 1)
+        line(im.LONG, False, 100, 1)
+    assert len(m.outputs) == 1 and not m.shorts and ring_lines(m) == 8
+
+    # a refused long start of frame cuts a long frame whose short frame is still arriving
+    for y in range(2):
+        line(im.LONG, y == 0, 100, 2)
+    line(im.SHORT, True, 25, 2)
+    line(im.LONG, False, 100, 2)
+    line(im.SHORT, False, 25, 2)
+    line(im.LONG, False, 100, 2, beats=10)
+    refuse(3, im.LONG)
+    line(im.LONG, True, 100, 3)
+    assert m.err_cnt[missing] == 3 and m.err_cnt[geom_l] == 1
+    for y in range(2, 8):
+        line(im.SHORT, False, 25, 2)
+        line(im.LONG, False, 100, 3)
+    out = m.outputs[1]
+    assert len(m.outputs) == 2 and len(out.data) == 8 and out.ctx.err == 1 << geom_l
+    absent = np.all(out.data == (25 * 16 * 256 + 128) >> 8, axis=1).tolist()
+    assert absent == [False] * 3 + [True] * 5
+    assert ring_lines(m) == 8 + 4
+
+    # a refused long start of frame releases a cut long frame without a partner
+    for y in range(2):
+        line(im.LONG, y == 0, 100, 4)
+    refuse(5, im.LONG)
+    line(im.LONG, True, 100, 5)
+    assert m.err_cnt[missing] == 5 and m.err_cnt[geom_l] == 2
+    assert [lf.released for lf in m.longs if lf.tag == 4] == [True]
+
+    # the next frame pairs as usual
+    for y in range(2):
+        line(im.LONG, y == 0, 100, 6)
+    for y in range(8):
+        line(im.SHORT, y == 0, 25, 6)
+        if y + 2 < 8:
+            line(im.LONG, False, 100, 6)
+    assert len(m.outputs) == 3 and m.outputs[2].err == "0" and m.err_cnt[missing] == 5
+
+
 def test_join_end():
     m = small_model(2)
     def line(dest, sof, value, tag):
