@@ -273,6 +273,8 @@ class Model:
         frame. The model has no timing, so the case names it."""
         if ("no_context", dest, 0) not in self.mem_faults.get(tag, []):
             return False
+        if dest == SHORT and self.short_partner() is not None:
+            raise ModelError("short start of frame of frame %s pairs and needs no context" % tag)
         self.count_error(regs.ERR_BIT["MISSING"])
         return True
 
@@ -437,6 +439,16 @@ class Model:
             if not lf.paired and not lf.released:
                 self.release(lf)
 
+    def short_partner(self):
+        """The long frame that a short start of frame pairs with, if any."""
+        if not self.longs:
+            return None
+        cand = self.longs[-1]
+        lines = cand.received()
+        if not cand.paired and not cand.released and cand.stagger <= lines <= cand.stagger + 2:
+            return cand
+        return None
+
     def start_frame(self, dest, tag, lost=None):
         ex = self.ex[dest]
         ex.state = "frame"
@@ -447,13 +459,7 @@ class Model:
             self.longs.append(lf)
             ex.frame = lf
             return
-        partner = None
-        if self.longs:
-            cand = self.longs[-1]
-            lines = cand.received()
-            if (not cand.paired and not cand.released
-                    and cand.stagger <= lines <= cand.stagger + 2):
-                partner = cand
+        partner = self.short_partner()
         current = self.ex[LONG].frame
         for lf in self.longs:
             if lf is partner or lf.paired or lf.released:

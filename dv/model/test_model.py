@@ -450,6 +450,17 @@ def test_no_context_cut():
             line(im.LONG, False, 100, 6)
     assert len(m.outputs) == 3 and m.outputs[2].err == "0" and m.err_cnt[missing] == 5
 
+    # a short start of frame that pairs takes its long frame's context, so it is never refused
+    for y in range(2):
+        line(im.LONG, y == 0, 100, 7)
+    refuse(7, im.SHORT)
+    try:
+        line(im.SHORT, True, 25, 7)
+    except im.ModelError:
+        pass
+    else:
+        raise AssertionError("a paired short start of frame was refused")
+
 
 def test_join_end():
     m = small_model(2)
