@@ -14,6 +14,8 @@ Failing tests
 
 - ``enable_clear_cut_short`` fails at its poll after frame 2. Frame 1 is cut after 5 short lines and 11 beats, and frame 2's short start of frame arrives while ``ENABLE`` is clear. The interface note makes that start of frame end frame 1 (Configuration and shadowing), but frame 1 stops at the output after 105 of its 192 beats (the spatial filter is two lines behind), and ``FRAME_STATUS`` stays at one frame until the poll times out after 400,000 cycles. Without the poll (run outside the suite) frame 1 ends at cycle 6,118, 201 cycles after the next short start of frame, which is taken with ``ENABLE`` set, instead of after frame 2's short start of frame at cycle 3,023, and every beat, DRAM byte and counter matches the model. With ``ENABLE`` left clear the frame would never leave. A long start of frame that arrives while ``ENABLE`` is clear follows the note (``enable_clear_cut_long``, ``enable_clear_unpaired``). This is a hang of that frame's output for as long as ``ENABLE`` stays clear, so it holds back a release. A fix needs ``inu_rx`` to tell the join of ``inu_stg`` that the short frame has ended when it discards the start of frame, which changes both units and their layouts.
 
+- ``cut_no_context`` fails at its poll in frame 4. Frame 2 holds the output for 3,000 cycles, so that frames 1 to 3 hold every context when both starts of frame of frame 4 arrive (cycles 5,346 and 5,828, while frame 1's end of frame leaves at 6,667). Frame 3 is cut after 5 short lines and 11 beats by frame 4's short start of frame, which is refused. The interface note makes that start of frame end frame 3 (Configuration and shadowing, and Errors), but frame 3 stops at the output after 105 of its 192 beats, and ``FRAME_STATUS`` stays at three frames until the poll times out after 400,000 cycles. Without the poll (run outside the suite) frame 3 ends at cycle 13,143, 201 cycles after frame 5's short start of frame, which is taken, and every beat, DRAM byte and counter matches the model (``MISSING`` 2, ``GEOM_S`` 1). This is the hang of ``enable_clear_cut_short`` for a start of frame refused for want of a context. A long start of frame refused in the same way follows the note (``cut_no_context_long``).
+
 Layout and gate-level check
 ---------------------------
 
@@ -67,6 +69,6 @@ Weaknesses
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
 - The context budget of the interface note (Configuration and shadowing) is an upper bound, and output stalls between its limit and the stall of ``ctx_stall_past`` may or may not lose a frame, depending on latency. No case runs them (verification note, Context budget cases).
-- The model ends the frame in progress at a start of frame that finds no free context, and releases a cut long frame without a partner there, as at a start of frame that arrives while ``ENABLE`` is clear. No case cuts a frame with such a start of frame.
+- A start of frame that finds no free context cuts a short frame in ``cut_no_context`` and a long frame with a partner in ``cut_no_context_long``. No case cuts a long frame without a partner with such a start of frame, or has an ``APPLY`` pending when one is refused, so neither the release of that long frame nor an ``APPLY`` left pending by a refused start of frame is run at the top level. The model self-test runs the release. The read of the cut frame's error classes in ``cut_no_context`` comes after its poll and has not passed on the current RTL.
 - ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.
 - Test fault 1 of the ring message model (a skipped bad line 0, then a frame cut while line 1 is half read) has no test of its own. ``cut_half_read`` of the ``inu_stg`` unit testbench cuts a frame while a line is half read, but skips no bad line before it (model check note, Counterexamples).

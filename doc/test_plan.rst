@@ -58,6 +58,9 @@ Features and cases
    * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``)
      - ``ctx_stall_limit``, ``ctx_stall_past``
      -
+   * - Starts of frame that find every context held and end the frame in progress: a short one that cuts a short frame in the middle of its sixth line, with a poll that the cut frame has left before any later start of frame arrives (``cut_no_context``), and a long one that cuts a long frame in the middle of its seventh line while its short frame still arrives, whose later short lines are joined with the long exposure absent (``cut_no_context_long``), each followed by good frames
+     - ``cut_no_context``, ``cut_no_context_long``
+     -
    * - Geometry errors, cut and missing frames
      - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``snr_one_row`` (frames cut to one line with the spatial filter on), ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``cut_long_lead`` (a short frame cut at line 11 while its long frame, 8 lines ahead, still arrives, so that the long lines after the join has finished it are discarded), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
      - ``frame_cut_then_good``

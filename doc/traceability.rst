@@ -258,9 +258,9 @@ Verification
      - met
    * - Corner case: a frame cut short, then a good one.
      - Interface: Errors
-     - ``cut_frame``, ``cut_3840``, ``tnr_cut_ref_rows``, cover points ``frame_cut_then_good`` and ``snr_flush_cut``.
+     - ``cut_frame``, ``cut_3840``, ``tnr_cut_ref_rows``, ``cut_no_context_long``, ``cut_no_context``, cover points ``frame_cut_then_good`` and ``snr_flush_cut``.
      -
-     - met
+     - met, except a short frame cut by a start of frame refused for want of a context, which leaves only after a later start of frame is taken (``cut_no_context``, known issues)
    * - Corner case: ``SLVERR`` on a reference read.
      - Interface: Errors
      - ``ref_rerr``, ``unit/tnr``, cover point ``slverr_ref_read``.

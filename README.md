@@ -131,7 +131,7 @@ Release 1.0 is not declared. A release must pass `make pnr` on every unit and ha
 
 - `inu_mem`, `inu_rx`, `inu_stat` and `inu_stg` meet every layout criterion. `inu_mem`, `inu_rx` and `inu_stat` have been run again since a unit's reset is timed, and `inu_stg` needs that run.
 - `inu_mrg` misses hold at BC by 8.5 ps after two attempts. `inu_csr` met setup and hold after global routing, and its detailed routing did not finish in two attempts. `inu_snr` and `inu_tnr` have not been routed, because their detailed routing does not fit in the memory of the machine beside other runs. `inu_tnr`'s settings path that missed setup after global routing is now registered in the RTL, which has not been laid out since.
-- A frame cut short whose next start of frame arrives while `ENABLE` is clear stays in the block until a start of frame is taken with `ENABLE` set (`enable_clear_cut_short`, listed as an expected failure). That is a hang of that frame's output while `ENABLE` stays clear.
+- A frame cut short whose next start of frame arrives while `ENABLE` is clear stays in the block until a start of frame is taken with `ENABLE` set (`enable_clear_cut_short`, listed as an expected failure). That is a hang of that frame's output while `ENABLE` stays clear. A short start of frame refused because every context is held leaves the frame that it cuts in the block in the same way (`cut_no_context`, also listed).
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target, and `make gls` passes on the netlist of the final RTL. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
