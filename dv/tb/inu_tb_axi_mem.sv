@@ -476,6 +476,8 @@ module inu_tb_axi_mem
              stat_wr_bursts, stat_max_reads);
     $display("memory: %0d data beats in %0d busy cycles (%0d per mille) of %0d, %0d interleaved read beats, bw %0d%%",
              stat_beats, stat_busy, stat_beats * 1000 / (stat_busy + 1), span, stat_interleaved, bw);
+    $display("memory: bursts by ID: ring read %0d, ring write %0d, reference read %0d, reference write %0d",
+             rd_count[0], wr_count[0], rd_count[1], wr_count[1]);
     $display("cover: slverr ring read %0d, ring write %0d, reference read %0d, reference write %0d",
              stat_rd_err[0], stat_wr_err[0], stat_rd_err[1], stat_wr_err[1]);
   endfunction

@@ -532,6 +532,20 @@ module tb_top
     end
   end
 
+  // BURSTS BY FRAME
+  // The memory model's burst counts at every short start of frame, so that a measurement can
+  // split the traffic of each stream by frame
+  int unsigned short_frames = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready && s_axis_tdest && s_axis_tuser) begin
+      $display("tb_top: cycle %0d, short start of frame %0d, bursts so far: ring read %0d, ring write %0d, reference read %0d, reference write %0d",
+               cycle, short_frames, u_mem.rd_count[0], u_mem.wr_count[0], u_mem.rd_count[1],
+               u_mem.wr_count[1]);
+      short_frames++;
+    end
+  end
+
   // WATCHDOG AND FAILURE EXIT
   always @(posedge clk) begin
     if (cycle > max_cycles && error_count == 0) begin
