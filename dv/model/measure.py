@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import re
 import sys
 
 import numpy as np
@@ -9,6 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_case  # noqa: E402
 import inu_float as fl  # noqa: E402
+import inu_model as im  # noqa: E402
 import inu_pixel as px  # noqa: E402
 import inu_regs as regs  # noqa: E402
 import scenes  # noqa: E402
@@ -168,13 +170,68 @@ def accuracy(case, frames, model, m, builder, settings):
     return ok
 
 
-def bandwidth(case, frames, model, m):
+STREAMS = ("ring read", "ring write", "reference read", "reference write")
+BURSTS = ", ".join("%s (\\d+)" % name for name in STREAMS)
+
+
+def frame_bursts(path):
+    """Bursts of each stream in every frame, from one short start of frame to the next and from
+    the last to the end of the run, or None where the log lacks the counts."""
+    marks, total = [], None
+    with open(path) as f:
+        for text in f:
+            m = re.search(r"short start of frame \d+, bursts so far: " + BURSTS, text)
+            if m:
+                marks.append([int(v) for v in m.groups()])
+            m = re.search(r"memory: bursts by ID: " + BURSTS, text)
+            if m:
+                total = [int(v) for v in m.groups()]
+    if total is None or not marks:
+        return None
+    return [[e - s for e, s in zip(end, start)] for start, end in zip(marks, marks[1:] + [total])]
+
+
+def streams(builddir, model, need_frames):
+    """Every frame must show the reference traffic that the model gives it, and need_frames
+    frames all four streams at once. A frame's reads follow its short start of frame, because a
+    frame reads the reference only after its start of frame reaches the temporal filter."""
+    path = os.path.join(builddir, "sim.log")
+    per = frame_bursts(path) if os.path.exists(path) else None
+    if per is None or len(per) != len(model.outputs):
+        print("bandwidth: no burst counts for each of the %d frames in %s" % (len(model.outputs), path))
+        return False
+    reads = [e for e in model.dram if e[0] == "ref_read"]
+    writes = [e for e in model.dram if e[0] == "ref_write"]
+    ok, together = True, 0
+    for i, (of, counts) in enumerate(zip(model.outputs, per)):
+        need_read = need_write = 0
+        if of.bypass is not None:
+            _, _, width, _, rows = writes.pop(0)
+            need_write = len(rows) * im.ref_pitch(width)
+        if of.bypass is False:
+            _, _, width, _, _, ys, bursts = reads.pop(0)
+            need_read = len(set(int(y) for y in ys)) * len(bursts)
+        good = counts[3] == need_write and (counts[2] >= need_read if need_read else counts[2] == 0)
+        ok = ok and good
+        together += all(counts)
+        print("bandwidth: frame %d, %s, bursts %s (reference reads needed %d, writes %d)%s"
+              % (i, {None: "temporal filter off", True: "bypassed", False: "filtered"}[of.bypass],
+                 ", ".join("%s %d" % (name, n) for name, n in zip(STREAMS, counts)), need_read, need_write,
+                 "" if good else ": reference traffic differs"))
+    print("bandwidth: %d frames with all four streams (target: at least %d)" % (together, need_frames))
+    return ok and together >= need_frames
+
+
+def bandwidth(case, frames, model, m, builddir):
     expected = len(model.outputs)
     bad = sum(err for _, err in frames)
     shapes = all(frames[i][0].shape == model.outputs[i].data.shape for i in range(min(len(frames), expected)))
     print("bandwidth: %d of %d frames out, %d with the error flag, geometry %s (target: every frame, no OVERFLOW)"
           % (len(frames), expected, bad, "matches" if shapes else "differs"))
-    return len(frames) == expected and bad == 0 and shapes
+    ok = len(frames) == expected and bad == 0 and shapes
+    if "streams" in m:
+        ok = streams(builddir, model, int(m["streams"])) and ok
+    return ok
 
 
 def main():
@@ -210,7 +267,7 @@ def main():
     elif m["kind"] == "accuracy":
         ok = accuracy(case, frames, model, m, builder, settings)
     elif m["kind"] == "bandwidth":
-        ok = bandwidth(case, frames, model, m)
+        ok = bandwidth(case, frames, model, m, args.builddir)
     else:
         print("unknown measurement " + m["kind"])
         return 1
