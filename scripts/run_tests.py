@@ -289,7 +289,8 @@ def run_case(name, path, case, binary, build_reason, coverage, timeout):
         if code != 0:
             return fail(f"measure {kind} " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
         lines = [l for l in text.splitlines() if l.strip()]
-        return Result(name, True, time.time() - start, f"{kind}: {lines[-1].strip()}" if lines else kind, log)
+        result = f"{kind}: {lines[-1].strip()}" if lines else kind
+        return Result(name, True, time.time() - start, "; ".join(n for n in (result, note) if n), log)
     return Result(name, True, time.time() - start, note, log)
 
 
