@@ -113,6 +113,40 @@ Temporal noise is measured on static scenes, between the first output frame, whi
 
 ``motion_alpha`` recovers the blend factor of every filtered pixel as (y - r) / (x - r), with y the output pixel, r the previous output frame compressed and expanded again (the stored reference, with no offset) and x the merged input from the model. Pixels whose noise-free scene changed since the previous frame are moving, and their mean factor must reach a set value. On the other pixels the factor is fitted by least squares and must stay below a set value near the floor. The output and the model are measured alike.
 
+The bandwidth target is checked by comparison. An input beat lost to overflow shows as a ring line or output beat that differs from the model, and the final register check reads ``ERR_CNT`` of ``OVERFLOW`` at the model's count of 0. ``bandwidth`` then requires every frame at the output with the model's geometry and no error flag. The testbench prints the memory model's burst count of each stream at every short start of frame and at the end, and with ``streams`` set to n the measurement splits the counts by frame and requires the following:
+
+- A filtered frame issues at least the reference reads that the model needs for its output rows (distinct rows times bursts a row), and a bypassed frame issues none.
+- A frame with the temporal filter on writes ``HEIGHT`` rows of P_ref bursts.
+- At least n frames show ring reads, ring writes, reference reads and reference writes together.
+
+A frame's reference reads come after its short start of frame, because a frame reads the reference only after its start of frame reaches the temporal filter. At 4K60 line timing and stagger 8 the next short start of frame comes eight line slots after a frame's last short line, which leaves the frame's last reads and writes ample time. At the densest timing it follows at once, so ``bw_3840_dense`` does not set ``streams``.
+
+The bandwidth cases run 4K60 line timing (3,333 cycles a line pair) at 3,296 pixels, the widest line the port carries in that slot with the stream BFM's jitter of up to 8 cycles a line, 12 bits, 1 µs of read and write response latency and the memory at 75% of its peak, with both filters on and ``DX`` and ``DY`` at 2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frames
+     - Reference read in
+     - Cycles
+     - Reads outstanding at most
+     - ``SFIFO_PEAK``
+   * - ``bw_4k60``
+     - 2 of 24 lines
+     - frame 2
+     - 194,624
+     - 14
+     - not read
+   * - ``bw_4k60_tnr``
+     - 6 of 64 lines
+     - frames 2 to 6
+     - 1,314,645
+     - 14
+     - 1,562 beats
+
+In ``bw_4k60_tnr`` every frame wrote 1,280 ring bursts and 1,280 reference bursts, frames 2 to 6 read 1,280 reference bursts each (the model needs 1,240, because ``DY`` of 2 clamps two rows onto the last), and frame 1 read none. We ran copies of ``bw_4k60_tnr`` outside the suite with only the memory changed, through the test runner and no make target. With the memory at 30% the copy failed at ring line 9 of the first frame, whose long line had lost beats (strobe low at byte 969), and at 45% and 55% it failed at ring line 73, the tenth line of the first filtered frame. At 65% it passed, with the same ``SFIFO_PEAK`` of 1,562.
+
 Top-level runs start from a random state. The testbench is built with ``--x-initial unique --x-assign unique`` and run with ``+verilator+rand+reset+2``, seeded from the case seed. Assertions are switched off until two clock edges have passed in the first reset, because a reset synchronizer that starts low gives its flops no reset edge.
 
 Builds and runs
