@@ -49,7 +49,7 @@ First review
    * - R9. Two 3840-wide exposures at 4K60 line timing exceed the input port by 15%.
      - medium
      - Listed as a known issue with the port's 52 frames a second. The bandwidth target is measured at 4K60 line timing at the widest width the port carries, and at 3840 at the densest timing with the memory at 65%.
-     - ``bw_4k60`` and ``bw_3840_dense``, and the known-issues list
+     - ``bw_4k60``, ``bw_4k60_tnr`` and ``bw_3840_dense``, and the known-issues list
 
 Second review
 -------------

@@ -6,7 +6,7 @@ Each line is a missed target, a test that fails, a feature not yet built or a we
 Targets
 -------
 
-- The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
+- The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60`` and ``bw_4k60_tnr``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
 Failing tests
@@ -51,7 +51,7 @@ Weaknesses
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.
 - A ring line is read only after the whole long line has its write responses. With long and short beats interleaved beat by beat at stagger 0 and 3840, the short FIFO would have to hold a whole short line plus the round trip, and a cut frame's flush on top of that can overflow it. Sensors send lines whole, and no case interleaves beats at that width.
 - A reference write error that reaches the block after the next frame's first beat gives unfiltered rows in that frame instead of a bypass. The error is still counted and flagged.
-- The bandwidth runs are two frames of 24 lines each, and the reference read stream runs only in the second frame. No full-height or longer multi-frame run has been done.
+- The longest bandwidth run, ``bw_4k60_tnr``, is six frames of 64 lines at 4K60 line timing (1.31 M cycles, 93 s on one core in ``make test``, 46 s of it simulation), with the ring and the reference write in all six frames and the reference read in the last five. No full-height run has been done, because one frame of 2,250 line slots is 7.5 M cycles, over four minutes of simulation at the rate of that run. ``bw_3840_dense`` is still two frames of 24 lines with the reference read only in the second.
 - Between the ends of the build parameter ranges only one build, (2686, 13, 37), is run, by ``make lint``, ``make elab``, the macro tilings and three top-level cases. No other unit testbench runs it.
 - The rule that every line buffer holds companded values is met in this reading: the short FIFO holds the sensor's own codes before linearization, the spatial filter's rows hold 12-bit companded codes, and the merge's ghost rows hold an 8-bit metric, which is smaller than a code. No test checks it beyond the storage widths that ``make synth`` reports.
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (model check note, What the models leave out).

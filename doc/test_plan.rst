@@ -86,7 +86,7 @@ Features and cases
      - ``reset_mid_frame`` (plain path, stagger 8), ``reset_mid_tnr`` (temporal and spatial filters on)
      - ``reset_mid_frame``, ``reset_reads_outstanding``
    * - Bandwidth, noise and accuracy targets
-     - ``bw_4k60``, ``bw_3840_dense``, ``noise_tnr``, ``noise_highlight``, ``noise_knee``, ``accuracy``
+     - ``bw_4k60``, ``bw_4k60_tnr`` (six frames of 64 lines at 4K60 line timing, the reference read in the last five and all four streams counted in each), ``bw_3840_dense``, ``noise_tnr``, ``noise_highlight``, ``noise_knee``, ``accuracy``
      -
 
 Cover points

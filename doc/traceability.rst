@@ -3,7 +3,7 @@ Requirements traceability
 
 Every requirement of the block is listed below with the part of the specification that makes it precise, the checks that cover it and the figure those checks measured. A test case name refers to ``dv/tests/cases`` and runs under ``make test``. A name of the form ``unit/...`` is a unit testbench of ``dv/unit`` and also runs under ``make test``. Cover points are those of the test plan, counted by ``make coverage``.
 
-A row is met only where a check that can fail covers it and that check is in the suite. A row that is partly covered says what is missing. Figures of ``make synth``, ``make coverage``, ``make formal``, ``make mutants``, ``make model`` and ``make gls`` are those of the results table in the README and were not measured again for this table. The figures of ``noise_tnr``, ``accuracy``, ``cut_3840``, ``bw_4k60`` and ``bw_3840_dense`` were measured again by the test runner of ``make test`` and agree with the README and the design review.
+A row is met only where a check that can fail covers it and that check is in the suite. A row that is partly covered says what is missing. Figures of ``make synth``, ``make coverage``, ``make formal``, ``make mutants``, ``make model`` and ``make gls`` are those of the results table in the README and were not measured again for this table. The figures of ``noise_tnr``, ``accuracy``, ``cut_3840``, ``bw_4k60``, ``bw_4k60_tnr`` and ``bw_3840_dense`` were measured again by the test runner of ``make test`` and agree with the README and the design review.
 
 Function
 --------
@@ -65,7 +65,7 @@ Function
    * - At most 16 read bursts outstanding, enough for 1 µs of read latency.
      - Interface: DRAM layout
      - The memory model and ``unit/mem`` fail on a 17th. ``make formal`` (``read_limit``, unbounded).
-     - 14 (``bw_4k60``) and 15 (``bw_3840_dense``) at most, ``make test``
+     - 14 (``bw_4k60`` and ``bw_4k60_tnr``) and 15 (``bw_3840_dense``) at most, ``make test``
      - met
    * - Arbitration by line deadline.
      - Architecture: Internal links
@@ -170,8 +170,8 @@ Targets
      - met
    * - No input overflow at 12 bits and 4K60 line timing, with 1 µs read latency and random stalls that hold the memory to 75% of its peak.
      - Interface: Input stream
-     - ``bw_4k60`` runs 3,296 pixels, the widest line the port carries in a 3,333-cycle line pair, with the memory at 75%. ``bw_3840_dense`` runs 3840 at the densest port timing with the memory at 65%. Each case runs two frames of 24 lines, and the reference is read in the second. A frame with the error flag, a missing frame or a counted ``OVERFLOW`` fails.
-     - no overflow in either run (``make test``)
+     - ``bw_4k60`` and ``bw_4k60_tnr`` run 3,296 pixels, the widest line the port carries in a 3,333-cycle line pair, with the memory at 75%. ``bw_3840_dense`` runs 3840 at the densest port timing with the memory at 65%. ``bw_4k60`` and ``bw_3840_dense`` run two frames of 24 lines, and the reference is read in the second. ``bw_4k60_tnr`` runs six frames of 64 lines, and the reference is read in the last five, each frame checked for its reference bursts and all four streams seen together in five. A lost beat, a frame with the error flag, a missing frame or a counted ``OVERFLOW`` fails. Copies of ``bw_4k60_tnr`` run outside the suite overflowed with the memory at 55% and passed at 65% (verification note, Target measurements).
+     - no overflow in any of the three runs, ``SFIFO_PEAK`` 1,562 beats in ``bw_4k60_tnr`` (``make test``)
      - met at 3,296 pixels and at 3840 in the dense run. Missed as written at 3840, because two 3840 exposures need 3,840 beats a line pair, which limits the port to 52 frames a second
    * - On a static Poisson-Gaussian scene with a 1/4 blend floor and the spatial filter off, noise standard deviation falls at least 2.4 times after 12 frames.
      - Verification: Target measurements
@@ -400,7 +400,7 @@ Each fault of the design review names the run that must cover it.
      - ``max_stagger8_dense``.
      - met
    * - R9. Two 3840 exposures exceed the input port at 4K60.
-     - ``bw_4k60``, ``bw_3840_dense``, and the known-issues list.
+     - ``bw_4k60``, ``bw_4k60_tnr``, ``bw_3840_dense``, and the known-issues list.
      - met
    * - S1 to S5 of the second review.
      - ``lost_short_tall``, ``tnr_moving``, ``snr_edges``, ``noise_highlight``, ``noise_knee``, ``tnr_motion_highlight``, ``cut_frame``, ``width_change_ring``, ``lost_short_many``.
@@ -434,7 +434,7 @@ Gaps
 ----
 
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
-- The bandwidth runs are two frames of 24 lines each, and the reference read stream runs only in the second frame.
+- The longest bandwidth run, ``bw_4k60_tnr``, is six frames of 64 lines, not full-height frames, and ``bw_3840_dense`` reads the reference in only one of its two frames of 24 lines.
 - Build parameters are tested at the ends of their ranges and at the default, not in between.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in ``unit/csr``, because the short FIFO level is not visible at the ports.
 - The DRAM layout checker matches a reference read against every filtered frame since reset rather than the frame in progress.

@@ -58,13 +58,14 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 23 minutes on two cores (1,366 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the final RTL, while a layout, `make synth` and `make gls` loaded the machine): lint 21 s, elab 29 s, test 744 s, coverage 4 s, formal 50 s, mutants 518 s, and it ended with `167 passed, 0 failed`, with `enable_clear_cut_short` reported as an expected failure. It has not been timed on an idle machine.
+`.ci/run` took 23 minutes on two cores (1,366 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the final RTL, while a layout, `make synth` and `make gls` loaded the machine): lint 21 s, elab 29 s, test 744 s, coverage 4 s, formal 50 s, mutants 518 s, and it ended with `167 passed, 0 failed`, with `enable_clear_cut_short` reported as an expected failure. It has not been timed on an idle machine. The case `bw_4k60_tnr` came after that run and takes 93 s more on one core (its build is shared with the other cases of the default build).
 
 ## Measured results
 
 | Target | Requirement | Result | Measured by |
 | --- | --- | --- | --- |
 | Memory bandwidth, 4K60 line timing at 3,296 pixels, 12 bits, 1 µs, memory at 75%, two frames of 24 lines | no input overflow | no overflow | `make test` (`bw_4k60`) |
+| Memory bandwidth, as above, six frames of 64 lines with the reference read in the last five | no input overflow | no overflow, all four streams in five frames, short FIFO peak 1,562 beats (`SFIFO_PEAK`) | `make test` (`bw_4k60_tnr`) |
 | Memory bandwidth, 3840 at the densest port timing, memory at 65%, two frames of 24 lines | no input overflow | no overflow | `make test` (`bw_3840_dense`) |
 | Temporal noise, static scene, blend floor 1/4, spatial filter off, code step 0.35 sigma | at least 2.4 times after 12 frames | 2.53 | `make test` (`noise_tnr`) |
 | Temporal noise above the merge knee, ratio 16, same settings | at least 2.4 times after 12 frames | 2.63 (model 2.63) | `make test` (`noise_highlight`) |
