@@ -150,8 +150,10 @@ module inu_snr_norm
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       for (int lane = 0; lane < 2; lane++) begin
-        n5_lo_q[lane] <= (HalfW + RecipW)'(num_q[3][lane][HalfW-1:0]) * (HalfW + RecipW)'(n4_recip_q[lane]);
-        n5_hi_q[lane] <= (HalfW + RecipW)'(num_q[3][lane][NumW-1:HalfW]) * (HalfW + RecipW)'(n4_recip_q[lane]);
+        n5_lo_q[lane] <= (HalfW + RecipW)'(num_q[3][lane][HalfW-1:0]) *
+            (HalfW + RecipW)'(n4_recip_q[lane]);
+        n5_hi_q[lane] <= (HalfW + RecipW)'(num_q[3][lane][NumW-1:HalfW]) *
+            (HalfW + RecipW)'(n4_recip_q[lane]);
       end
     end
   end
@@ -177,19 +179,24 @@ module inu_snr_norm
     end
   end
 
+  logic [1:0][  QuotW:0] rounded;
   logic [1:0][CodeW-1:0] n8_mean_q;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      rounded[lane] = ((QuotW + 1)'(n7_quot_q[lane]) + (QuotW + 1)'(1)) >> 1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       for (int lane = 0; lane < 2; lane++) begin
-        logic [QuotW:0] rounded;
-        rounded = ((QuotW + 1)'(n7_quot_q[lane]) + (QuotW + 1)'(1)) >> 1;
         if (zero_q[6][lane]) begin
           n8_mean_q[lane] <= centre_q[6][lane];
-        end else if (rounded > (QuotW + 1)'(4095)) begin
+        end else if (rounded[lane] > (QuotW + 1)'(4095)) begin
           n8_mean_q[lane] <= '1;
         end else begin
-          n8_mean_q[lane] <= rounded[CodeW-1:0];
+          n8_mean_q[lane] <= rounded[lane][CodeW-1:0];
         end
       end
     end

@@ -147,11 +147,14 @@ module inu_snr_rows
   assign col_o   = s2_col_q;
   assign meta_o  = s2_meta_q;
 
+  logic sel_in_slots;
+
+  assign sel_in_slots = s1_sel_q[0] <= 3'd4 && s1_sel_q[1] <= 3'd4 && s1_sel_q[2] <= 3'd4 &&
+      s1_sel_q[3] <= 3'd4 && s1_sel_q[4] <= 3'd4;
+
   // ASSERTIONS
   `INU_ASSERT(addr_in_range, ram_en |-> (32'(addr_i) < Words))
-  `INU_ASSERT(
-      sel_in_range,
-      (en_i && s1_valid_q) |-> (s1_sel_q[0] <= 3'd4 && s1_sel_q[1] <= 3'd4 && s1_sel_q[2] <= 3'd4 && s1_sel_q[3] <= 3'd4 && s1_sel_q[4] <= 3'd4))
+  `INU_ASSERT(sel_in_range, (en_i && s1_valid_q) |-> sel_in_slots)
   `INU_ASSERT_KNOWN(en_known, en_i)
   `INU_ASSERT_KNOWN(step_known, en_i && step_i)
 
