@@ -33,7 +33,10 @@ rtl/tnr/inu_tnr_ramq.sv
 rtl/tnr/inu_tnr_rd.sv
 rtl/tnr/inu_tnr_wr.sv
 rtl/snr/inu_snr.sv
+rtl/snr/inu_snr_front.sv
+rtl/snr/inu_snr_mean.sv
 rtl/snr/inu_snr_norm.sv
+rtl/snr/inu_snr_range.sv
 rtl/snr/inu_snr_rows.sv
 rtl/snr/inu_snr_wgt.sv
 rtl/snr/inu_snr_win.sv

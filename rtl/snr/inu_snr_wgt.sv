@@ -1,9 +1,9 @@
-// Range and spatial weights of every tap from a table of the frame, with the weight sum and the weighted code sum.
+// Tap weights from a table of the frame, with the weight sum and the weighted code sum.
 module inu_snr_wgt
   import inu_pkg::*;
 #(
     localparam int unsigned Taps = 13,
-    localparam int unsigned ScaleW = 12,
+    localparam int unsigned RangeW = $clog2(LutN),
     localparam int unsigned WtW = 12,  // at most 13 x 254
     localparam int unsigned NumW = 24  // at most 13 x 254 x 4095
 ) (
@@ -11,15 +11,18 @@ module inu_snr_wgt
     input logic rst_ni,
     input logic en_i,
 
-    // frame settings, read while the table is built
-    input logic                 build_i,  // first beat of a filtered frame taken
-    input logic [     3:0][7:0] sw_i,     // centre, axial, diagonal, green diagonal
+    // frame settings, read while the table is built from the first beat of a filtered frame
+    input logic                 in_valid_i,
+    input logic                 in_ready_i,
+    input logic                 in_sof_i,
+    input logic                 snr_en_i,
+    input logic [     3:0][7:0] sw_i,        // centre, axial, diagonal, green diagonal
     input logic [LutN-1:0][7:0] rw_i,
 
-    input logic                              valid_i,
-    input logic [1:0][  Taps-1:0][CodeW-1:0] taps_i,
-    input logic [1:0][ScaleW-1:0]            scale_i,
-    input logic [3:0]                        flags_i,
+    input logic                             valid_i,
+    input logic [1:0][Taps-1:0][ CodeW-1:0] taps_i,
+    input logic [1:0][Taps-1:1][RangeW-1:0] idx_i,
+    input logic [3:0]                       flags_i,
 
     output logic                  valid_o,
     output logic [1:0][  WtW-1:0] wt_o,
@@ -30,12 +33,11 @@ module inu_snr_wgt
 
   `include "inu_assert.svh"
 
-  localparam int unsigned Stages = 7;
+  localparam int unsigned Stages = 5;
   localparam int unsigned TapWgtW = 8;
   localparam int unsigned ProdW = TapWgtW + CodeW;
   localparam int unsigned Groups1 = 5;  // sums of three taps
   localparam int unsigned Groups2 = 2;
-  localparam int unsigned RangeW = $clog2(LutN);
   localparam int unsigned Entries = 3 * LutN + 1;
   localparam int unsigned EntryW = $clog2(Entries + 1);
 
@@ -64,7 +66,9 @@ module inu_snr_wgt
   logic [TapWgtW-1:0] op_rw_q;
   logic [2:0][LutN-1:0][TapWgtW-1:0] range_wgt_q;  // classes 1 to 3
   logic [TapWgtW-1:0] centre_wgt_q;
+  logic build;
 
+  assign build = in_valid_i && in_ready_i && snr_en_i && in_sof_i;
   assign building = (build_q != EntryW'(Entries));
   assign build_class = build_q[RangeW+:2] + 2'd1;  // wraps to the centre at entry 48
   assign write_entry = build_q - 1'b1;
@@ -77,7 +81,7 @@ module inu_snr_wgt
       load_q  <= 1'b0;
     end else begin
       load_q <= building;
-      if (build_i) begin
+      if (build) begin
         build_q <= '0;
       end else if (building) begin
         build_q <= build_q + 1'b1;
@@ -118,53 +122,17 @@ module inu_snr_wgt
   end
 
   // CODES AND CENTRE CARRIED TO THE PRODUCT STAGE
-  taps_t w1_code_q;
-  taps_t w2_code_q;
   taps_t w3_code_q;
   logic [Stages-1:0][1:0][CodeW-1:0] centre_q;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      w1_code_q <= taps_i;
-      w2_code_q <= w1_code_q;
-      w3_code_q <= w2_code_q;
+      w3_code_q <= taps_i;
       for (int lane = 0; lane < 2; lane++) begin
         centre_q[0][lane] <= taps_i[lane][0];
       end
       for (int s = 1; s < Stages; s++) begin
         centre_q[s] <= centre_q[s-1];
-      end
-    end
-  end
-
-  // DIFFERENCE TO THE CENTRE
-  logic [1:0][Taps-1:1][CodeW-1:0] w1_diff_q;
-  logic [1:0][ScaleW-1:0] w1_scale_q;
-
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      w1_scale_q <= scale_i;
-      for (int lane = 0; lane < 2; lane++) begin
-        for (int k = 1; k < Taps; k++) begin
-          w1_diff_q[lane][k] <= (taps_i[lane][k] >= taps_i[lane][0]) ?
-              taps_i[lane][k] - taps_i[lane][0] : taps_i[lane][0] - taps_i[lane][k];
-        end
-      end
-    end
-  end
-
-  // RANGE INDEX
-  logic [1:0][Taps-1:1][RangeW-1:0] w2_idx_q;
-
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        for (int k = 1; k < Taps; k++) begin
-          logic [CodeW+ScaleW-9:0] index;
-          index = (CodeW + ScaleW - 8)'(((CodeW + ScaleW)'(w1_diff_q[lane][k]) *
-                                         (CodeW + ScaleW)'(w1_scale_q[lane])) >> 8);
-          w2_idx_q[lane][k] <= (|index[CodeW+ScaleW-9:RangeW]) ? '1 : index[RangeW-1:0];
-        end
       end
     end
   end
@@ -181,7 +149,7 @@ module inu_snr_wgt
           if (lane == 1 && tap_class(k) == 3) begin
             w3_wgt_q[lane][k] <= '0;
           end else begin
-            w3_wgt_q[lane][k] <= range_wgt_q[tap_class(k)-1][w2_idx_q[lane][k]];
+            w3_wgt_q[lane][k] <= range_wgt_q[tap_class(k)-1][idx_i[lane][k]];
           end
         end
       end
@@ -211,23 +179,29 @@ module inu_snr_wgt
   logic [1:0][WtW-1:0] w7_wt_q;
   logic [1:0][NumW-1:0] w7_num_q;
 
+  logic [1:0][Groups1-1:0][WtW-1:0] wt_group;
+  logic [1:0][Groups1-1:0][NumW-1:0] num_group;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int g = 0; g < Groups1; g++) begin
+        wt_group[lane][g]  = '0;
+        num_group[lane][g] = '0;
+        for (int k = 3 * g; k < 3 * g + 3; k++) begin
+          if (k < Taps) begin
+            wt_group[lane][g]  = wt_group[lane][g] + WtW'(w4_wgt_q[lane][k]);
+            num_group[lane][g] = num_group[lane][g] + NumW'(w4_prod_q[lane][k]);
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (en_i) begin
+      w5_wt_q  <= wt_group;
+      w5_num_q <= num_group;
       for (int lane = 0; lane < 2; lane++) begin
-        for (int g = 0; g < Groups1; g++) begin
-          logic [ WtW-1:0] wt_sum;
-          logic [NumW-1:0] num_sum;
-          wt_sum  = '0;
-          num_sum = '0;
-          for (int k = 3 * g; k < 3 * g + 3; k++) begin
-            if (k < Taps) begin
-              wt_sum  = wt_sum + WtW'(w4_wgt_q[lane][k]);
-              num_sum = num_sum + NumW'(w4_prod_q[lane][k]);
-            end
-          end
-          w5_wt_q[lane][g]  <= wt_sum;
-          w5_num_q[lane][g] <= num_sum;
-        end
         w6_wt_q[lane][0] <= w5_wt_q[lane][0] + w5_wt_q[lane][1] + w5_wt_q[lane][2];
         w6_num_q[lane][0] <= w5_num_q[lane][0] + w5_num_q[lane][1] + w5_num_q[lane][2];
         w6_wt_q[lane][1] <= w5_wt_q[lane][3] + w5_wt_q[lane][4];
@@ -245,8 +219,8 @@ module inu_snr_wgt
   assign num_o    = w7_num_q;
 
   // ASSERTIONS
-  `INU_ASSERT(table_ready_at_use, (en_i && valid_q[1]) |-> !(building || load_q))
-  `INU_ASSERT(build_only_when_done, build_i |-> !(building || load_q))
+  `INU_ASSERT(table_ready_at_use, (en_i && valid_i) |-> !(building || load_q))
+  `INU_ASSERT(build_only_when_done, build |-> !(building || load_q))
   `INU_ASSERT(weight_sum_bound,
               valid_q[Stages-1] |-> (w7_wt_q[0] <= WtW'(3302) && w7_wt_q[1] <= WtW'(3302)))
 
