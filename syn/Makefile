@@ -4,6 +4,12 @@ ROOT := $(abspath ..)
 WORK := $(ROOT)/build/syn
 UNIT ?= inu_top
 UNITS := inu_rx inu_stg inu_mem inu_mrg inu_tnr inu_snr inu_stat inu_csr
+# A unit too large to route in the machine's memory is laid out as its partitions, each a
+# module that its top instantiates
+PARTITIONS_inu_snr := inu_snr_front inu_snr_range inu_snr_mean
+PARTITIONS := $(strip $(foreach u,$(UNITS),$(PARTITIONS_$(u))))
+LAYOUTS := $(foreach u,$(UNITS),$(or $(PARTITIONS_$(u)),$(u)))
+PNR_TOPS := $(UNITS) $(PARTITIONS)
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(WORK) UNIT=$(1)
 
@@ -23,7 +29,7 @@ check-flow:
 
 synth: check-flow
 	mkdir -p $(WORK)
-	REPO_ROOT=$(ROOT) PATHS_OUT=$(WORK)/port_paths.txt UNITS="$(UNITS)" \
+	REPO_ROOT=$(ROOT) PATHS_OUT=$(WORK)/port_paths.txt UNITS="$(UNITS) $(PARTITIONS)" \
 	  yosys -q -c $(ROOT)/syn/port_paths.tcl
 	$(call ORFS,inu_top) synth
 	LIBS="$$($(call ORFS,inu_top) print-LIB_FILES | sed -n 's/^LIB_FILES *[:=] *//p')" \
@@ -32,16 +38,16 @@ synth: check-flow
 	python3 $(ROOT)/syn/report.py synth $(REPORTS)/synth_stat.txt $(WORK)/sta.log \
 	  $(WORK)/port_paths.txt $(ROOT)/doc/architecture.rst
 
-# Each unit as its own top to a routed layout, then the timing of both corners; all eight
-# units without UNIT
-PNR_UNITS := $(if $(filter-out inu_top,$(UNIT)),$(UNIT),$(UNITS))
+# Each unit or partition as its own top to a routed layout, then the timing of both corners;
+# without UNIT every unit, and the partitions in place of a partitioned unit
+PNR_UNITS := $(if $(filter-out inu_top,$(UNIT)),$(UNIT),$(LAYOUTS))
 NUM_CORES ?= $(shell nproc)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	python3 $(ROOT)/syn/report.py pnr $(WORK) $(PNR_UNITS)
 
 pnr-%: check-flow
-	@case " $(UNITS) " in *" $* "*) ;; *) echo "UNIT must be one of: $(UNITS)"; exit 1;; esac
+	@case " $(PNR_TOPS) " in *" $* "*) ;; *) echo "UNIT must be one of: $(PNR_TOPS)"; exit 1;; esac
 	mkdir -p $(WORK)
 	$(call ORFS,$*) NUM_CORES=$(NUM_CORES) route
 	$(call ORFS,$*) NUM_CORES=$(NUM_CORES) finish

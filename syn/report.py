@@ -157,15 +157,21 @@ def parse_sta(text):
     return float(match.group(1)), float(tns.group(1))
 
 
+def is_layout_top(name):
+    """A unit, or a partition of one (named after its unit), laid out as its own top."""
+    return name in UNITS or any(name.startswith(unit + "_") for unit in UNITS)
+
+
 def parse_paths(text):
-    """Port bits and input-to-output paths of each unit, from syn/port_paths.tcl."""
+    """Port bits and input-to-output paths of each unit and partition, from syn/port_paths.tcl."""
     ports = {}
-    paths = {unit: set() for unit in UNITS}
+    paths = {}
     for line in text.splitlines():
         fields = line.split()
-        if len(fields) == 4 and fields[0] == "ports" and fields[1] in UNITS:
+        if len(fields) == 4 and fields[0] == "ports" and is_layout_top(fields[1]):
             ports[fields[1]] = (int(fields[2]), int(fields[3]))
-        elif len(fields) == 4 and fields[0] == "path" and fields[1] in UNITS:
+            paths.setdefault(fields[1], set())
+        elif len(fields) == 4 and fields[0] == "path" and fields[1] in ports:
             paths[fields[1]].add((fields[2], fields[3]))
         else:
             fail(f"unparsed line in the port-path report: {line!r}")
@@ -175,7 +181,7 @@ def parse_paths(text):
     return ports, paths
 
 
-def listed_paths(text):
+def listed_paths(text, tops):
     """The paths that the architecture note lists under Paths through a unit."""
     section = re.search(r"^Paths through a unit\n-+\n(.*?)(?=^\S[^\n]*\n[-=]{3,}\n|\Z)", text,
                         re.M | re.S)
@@ -183,10 +189,10 @@ def listed_paths(text):
         fail("no section Paths through a unit in the architecture note")
     rows = re.findall(r"^   \* - ``(inu_\w+)``\n     - ``(\w+)``\n     - ``(\w+)``$",
                       section.group(1), re.M)
-    listed = {unit: set() for unit in UNITS}
+    listed = {unit: set() for unit in tops}
     for unit, source, sink in rows:
         if unit not in listed:
-            fail(f"unknown unit {unit} in the listed paths")
+            fail(f"unknown unit or partition {unit} in the listed paths")
         listed[unit].add((source, sink))
     return listed
 
@@ -195,7 +201,7 @@ def synth(stat_path, sta_path, paths_path, arch_path):
     total, units = parse_stat(read(stat_path))
     slack, tns = parse_sta(read(sta_path))
     ports, paths = parse_paths(read(paths_path))
-    listed = listed_paths(read(arch_path))
+    listed = listed_paths(read(arch_path), ports)
 
     if not total["macros"]:
         fail("no RAM macros in the netlist")
@@ -219,24 +225,32 @@ def synth(stat_path, sta_path, paths_path, arch_path):
           f"{timing}")
 
     print()
-    print(f"{'unit':<10} {'cells':>8} {'flops':>7} {'macros':>6} {'macro bits':>10} "
+    print(f"{'unit':<14} {'cells':>8} {'flops':>7} {'macros':>6} {'macro bits':>10} "
           f"{'std um2':>9} {'macro um2':>10} {'in bits':>7} {'out bits':>8} {'paths':>5} "
           f"{'listed':>6}")
     paths_ok = True
     for name, unit in units.items():
-        line = (f"{name:<10} {unit['cells']:>8} {unit['flops']:>7} {unit['macro_count']:>6} "
+        line = (f"{name:<14} {unit['cells']:>8} {unit['flops']:>7} {unit['macro_count']:>6} "
                 f"{unit['macro_bits']:>10} {unit['std_area']:>9.1f} {unit['macro_area']:>10.1f}")
         if name in ports:
             line += (f" {ports[name][0]:>7} {ports[name][1]:>8} {len(paths[name]):>5} "
                      f"{len(listed[name]):>6}")
             paths_ok = paths_ok and paths[name] == listed[name]
         print(line)
-    for name in UNITS:
+    # make synth flattens a partition into its unit, so a partition row shows only its ports
+    for name in ports:
+        if name not in UNITS:
+            print(f"{name:<14} {'':>8} {'':>7} {'':>6} {'':>10} {'':>9} {'':>10} "
+                  f"{ports[name][0]:>7} {ports[name][1]:>8} {len(paths[name]):>5} "
+                  f"{len(listed[name]):>6}")
+            paths_ok = paths_ok and paths[name] == listed[name]
+    for name in ports:
         for source, sink in sorted(paths[name] - listed[name]):
             print(f"unlisted path in {name}: {source} -> {sink}")
         for source, sink in sorted(listed[name] - paths[name]):
             print(f"listed path not found in {name}: {source} -> {sink}")
-    print(f"input-to-output paths of the units: {'as listed' if paths_ok else 'MISSED'}")
+    print(f"input-to-output paths of the units and partitions: "
+          f"{'as listed' if paths_ok else 'MISSED'}")
     return 0 if storage <= TARGET_KBIT and slack >= 0.0 and paths_ok else 1
 
 
@@ -326,13 +340,13 @@ def pnr_unit(work, unit):
 def pnr(work, units):
     rows = [pnr_unit(work, unit) for unit in units]
     slack_heads = " ".join(f"{c + ' ' + k:>17}" for c in CORNERS for k in ("setup", "hold"))
-    print(f"{'unit':<9} {'cells':>7} {'macros':>6} {'std um2':>9} {'macro um2':>10} {'util%':>5} "
+    print(f"{'unit':<14} {'cells':>7} {'macros':>6} {'std um2':>9} {'macro um2':>10} {'util%':>5} "
           f"{slack_heads} {'routed':>7} {'unrouted':>8} {'DRC':>4} {'hours':>5} {'peak GB':>7} "
           f"verdict")
     for row in rows:
         slacks = " ".join(f"{row[f'{c}_{k}'][0]:>8.1f}/{row[f'{c}_{k}'][1]:<8.1f}"
                           for c in CORNERS for k in ("setup", "hold"))
-        print(f"{row['unit']:<9} {row['cells']:>7} {row['macros']:>6} {row['std_area']:>9.1f} "
+        print(f"{row['unit']:<14} {row['cells']:>7} {row['macros']:>6} {row['std_area']:>9.1f} "
               f"{row['macro_area']:>10.1f} {row['util']:>5.1f} {slacks} {row['routed']:>7} "
               f"{row['unrouted']:>8} {row['drc']:>4} {row['hours']:>5.2f} {row['peak_gb']:>7.1f} "
               f"{'met' if row['met'] else 'MISSED':<7} {row['build']}")
@@ -345,9 +359,9 @@ def main():
     if len(args) == 5 and args[0] == "synth":
         sys.exit(synth(*args[1:]))
     if len(args) >= 3 and args[0] == "pnr":
-        unknown = [unit for unit in args[2:] if unit not in UNITS]
+        unknown = [unit for unit in args[2:] if not is_layout_top(unit)]
         if unknown:
-            fail(f"unknown units: {', '.join(unknown)}")
+            fail(f"unknown units or partitions: {', '.join(unknown)}")
         sys.exit(pnr(args[1], args[2:]))
     fail("usage: report.py synth synth_stat.txt sta.log port_paths.txt architecture.rst | "
          "report.py pnr work_dir unit...")
