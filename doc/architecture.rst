@@ -156,7 +156,7 @@ The spatial filter's tap weight is the product of a spatial weight per tap class
 Paths through a unit
 --------------------
 
-Every unit is laid out as its own top, with 880 ps of each cycle given to the logic outside each port. A combinational path from an input port to an output port of a unit therefore gets what the two port budgets leave: 2,222 ps less 50 ps of setup uncertainty and twice 880 ps, which is 412 ps, and it fails as soon as the units that drive and take it sit apart. The units have no such path except those below, which their links need, each a few gates deep. ``make synth`` counts the paths on the RTL of every unit (``syn/port_paths.tcl``, memories mapped to flip-flops so that only asynchronous reads count) and fails when they differ from this table. The chain from the merge's output register through ``inu_stat`` and ``inu_csr`` back into the statistics read of ``inu_stat`` crosses three units in one cycle, and only the timing of the whole top in ``make synth`` checks it.
+Every unit, or every partition of a partitioned unit, is laid out as its own top, with 880 ps of each cycle given to the logic outside each port. A combinational path from an input port to an output port of a unit therefore gets what the two port budgets leave: 2,222 ps less 50 ps of setup uncertainty and twice 880 ps, which is 412 ps, and it fails as soon as the units that drive and take it sit apart. The units have no such path except those below, which their links need, each a few gates deep, and the partitions have none. ``make synth`` counts the paths on the RTL of every unit and partition (``syn/port_paths.tcl``, memories mapped to flip-flops so that only asynchronous reads count) and fails when they differ from this table. The chain from the merge's output register through ``inu_stat`` and ``inu_csr`` back into the statistics read of ``inu_stat`` crosses three units in one cycle, and only the timing of the whole top in ``make synth`` checks it.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +233,33 @@ Every unit is laid out as its own top, with 880 ps of each cycle given to the lo
      - ``paddr_i``
      - ``stat_rd_idx_o``
      - The bin or zone index is the word address of the setup phase.
+
+Partitions
+----------
+
+Detailed routing needs about 0.3 GB per thousand cells, so a unit far above 45,000 cells cannot be routed in the memory we have. Such a unit is laid out as partitions, each a module that its top instantiates, and the top keeps nothing but these instances, the wires between them and assertions on those wires. ``make pnr`` runs the partitions in place of the unit, from the same settings and port budgets.
+
+``inu_snr`` has three partitions. Every signal that crosses a cut leaves a register, so the cuts add no pipeline stage and the unit is cycle for cycle what it was as one module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partition
+     - Contents
+     - Cells
+   * - ``inu_snr_front``
+     - Frame settings and select, step generator, stage 0, ``inu_snr_rows``, ``inu_snr_win``, both ``inu_expand``, bypass, output register and skid
+     - 30,063
+   * - ``inu_snr_range``
+     - Difference of every tap to the centre and its range index (20 multipliers of 12 by 12 bits), codes carried alongside
+     - 22,574
+   * - ``inu_snr_mean``
+     - ``inu_snr_wgt`` (weight table, table lookup, weighted codes and sums) and ``inu_snr_norm``
+     - 34,368
+
+The cell counts are from the synthesis step of the flow on each partition alone. The weight module alone had 48,000 cells, so the cut runs through it, between the range index and the table lookup, where both the codes and the 4-bit indices are registered. The step control and the output register must stay together, because the input ready combines the skid state with the frame state and would otherwise pass through a partition from input to output. The pipeline enable is the inverted skid valid, a register of the front, and it reaches the enables of the other two partitions within the 1,290 ps that the port budgets leave. The expansion feeds the output register and sits in the front, which balances the three partitions.
+
+The weight table starts on the cycle that the frame's first beat is taken, as before. ``inu_snr_mean`` therefore takes the input valid, the start-of-frame bit and the filter enable from the unit's ports and the input ready from the front, and they end in the table's counter. The other lane has no green diagonal, and its four taps there are zero at every cut, so that each partition synthesized alone keeps only the 20 range-index multipliers.
 
 Ingress and pairing
 -------------------
