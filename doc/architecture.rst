@@ -257,7 +257,7 @@ Detailed routing needs about 0.3 GB per thousand cells, so a unit far above 45,0
      - ``inu_snr_wgt`` (weight table, table lookup, weighted codes and sums) and ``inu_snr_norm``
      - 34,368
 
-The cell counts are from the synthesis step of the flow on each partition alone. The weight module alone had 48,000 cells, so the cut runs through it, between the range index and the table lookup, where both the codes and the 4-bit indices are registered. The step control and the output register must stay together, because the input ready combines the skid state with the frame state and would otherwise pass through a partition from input to output. The pipeline enable is the inverted skid valid, a register of the front, and it reaches the enables of the other two partitions within the 1,290 ps that the port budgets leave. The expansion feeds the output register and sits in the front, which balances the three partitions.
+The cell counts are from the synthesis step of the flow on each partition alone. The weight module alone had 48,000 cells, so the cut runs through it, between the range index and the table lookup, where both the codes and the 4-bit indices are registered. The step control and the output register must stay together, because the input ready combines the skid state with the frame state and would otherwise pass through a partition from input to output. The pipeline enable is the inverted skid valid, a register of the front. In the synthesized netlist of ``inu_snr_mean`` its buffer tree reaches the last enable about 300 ps after the port, well inside the 1,290 ps that the port budgets leave. The two expansions (7,449 cells each) were nearly all of the logic in the unit's own module. They feed the output register and sit in the front, which balances the three partitions.
 
 The weight table starts on the cycle that the frame's first beat is taken, as before. ``inu_snr_mean`` therefore takes the input valid, the start-of-frame bit and the filter enable from the unit's ports and the input ready from the front, and they end in the table's counter. The other lane has no green diagonal, and its four taps there are zero at every cut, so that each partition synthesized alone keeps only the 20 range-index multipliers.
 
