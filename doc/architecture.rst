@@ -239,7 +239,7 @@ Partitions
 
 Detailed routing needs about 0.3 GB per thousand cells, so a unit far above 45,000 cells cannot be routed in the memory we have. Such a unit is laid out as partitions, each a module that its top instantiates, and the top keeps nothing but these instances, the wires between them and assertions on those wires. ``make pnr`` runs the partitions in place of the unit, from the same settings and port budgets.
 
-``inu_snr`` has three partitions. Every signal that crosses a cut leaves a register, so the cuts add no pipeline stage and the unit is cycle for cycle what it was as one module.
+``inu_snr`` has three partitions. Every signal that crosses a cut leaves a register, except the input ready, which is a gate on registers of the front. The cuts add no pipeline stage, and the unit is cycle for cycle what it was as one module.
 
 .. list-table::
    :header-rows: 1

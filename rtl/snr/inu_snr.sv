@@ -26,7 +26,7 @@ module inu_snr
   localparam int unsigned RangeW = $clog2(LutN);
 
   // Three partitions, each laid out as its own top. Every signal between them leaves a
-  // register, and the pipeline enable is the inverted skid valid of the front.
+  // register, except the input ready, a gate on registers of the front.
   logic en;
 
   logic tap_valid;
