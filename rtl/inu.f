@@ -28,7 +28,9 @@ rtl/mrg/inu_mrg_blend.sv
 rtl/mrg/inu_mrg_metric.sv
 rtl/mrg/inu_mrg_window.sv
 rtl/tnr/inu_tnr.sv
-rtl/tnr/inu_tnr_core.sv
+rtl/tnr/inu_tnr_front.sv
+rtl/tnr/inu_tnr_back.sv
+rtl/tnr/inu_tnr_ctrl.sv
 rtl/tnr/inu_tnr_ramq.sv
 rtl/tnr/inu_tnr_rd.sv
 rtl/tnr/inu_tnr_wr.sv

@@ -9,5 +9,7 @@ rtl/common/inu_unpack.sv
 rtl/tnr/inu_tnr_ramq.sv
 rtl/tnr/inu_tnr_rd.sv
 rtl/tnr/inu_tnr_wr.sv
-rtl/tnr/inu_tnr_core.sv
+rtl/tnr/inu_tnr_front.sv
+rtl/tnr/inu_tnr_back.sv
+rtl/tnr/inu_tnr_ctrl.sv
 rtl/tnr/inu_tnr.sv

@@ -433,7 +433,7 @@ module tb_tnr;
   always @(posedge clk_i) begin
     if (debug != 0 && in_valid && in_ready && (in_beat.sof || in_beat.eof)) begin
       $display("cycle %0d in sof %b eof %b ctx %0d tnr %b reading %b", cycle, in_beat.sof,
-               in_beat.eof, in_beat.ctx, tnr_cfg.tnr_en, dut.reading_q);
+               in_beat.eof, in_beat.ctx, tnr_cfg.tnr_en, dut.u_ctrl.reading_q);
     end
     if (debug != 0 && out_valid && out_ready && (out_beat.sof || out_beat.eof)) begin
       $display("cycle %0d out sof %b eof %b ctx %0d", cycle, out_beat.sof, out_beat.eof,
