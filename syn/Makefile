@@ -4,6 +4,11 @@ ROOT := $(abspath ..)
 WORK := $(ROOT)/build/syn
 UNIT ?= inu_top
 UNITS := inu_rx inu_stg inu_mem inu_mrg inu_tnr inu_snr inu_stat inu_csr
+# A unit too large to route in the memory of one machine is laid out as partitions, each its own
+# top with the unit's port budgets
+PARTITIONS_inu_tnr := inu_tnr_front inu_tnr_back inu_tnr_ctrl
+PARTITIONS := $(foreach u,$(UNITS),$(PARTITIONS_$(u)))
+LAYOUTS := $(foreach u,$(UNITS),$(or $(PARTITIONS_$(u)),$(u)))
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(WORK) UNIT=$(1)
 
@@ -23,7 +28,7 @@ check-flow:
 
 synth: check-flow
 	mkdir -p $(WORK)
-	REPO_ROOT=$(ROOT) PATHS_OUT=$(WORK)/port_paths.txt UNITS="$(UNITS)" \
+	REPO_ROOT=$(ROOT) PATHS_OUT=$(WORK)/port_paths.txt UNITS="$(UNITS) $(PARTITIONS)" \
 	  yosys -q -c $(ROOT)/syn/port_paths.tcl
 	$(call ORFS,inu_top) synth
 	LIBS="$$($(call ORFS,inu_top) print-LIB_FILES | sed -n 's/^LIB_FILES *[:=] *//p')" \
@@ -32,16 +37,17 @@ synth: check-flow
 	python3 $(ROOT)/syn/report.py synth $(REPORTS)/synth_stat.txt $(WORK)/sta.log \
 	  $(WORK)/port_paths.txt $(ROOT)/doc/architecture.rst
 
-# Each unit as its own top to a routed layout, then the timing of both corners; all eight
-# units without UNIT
-PNR_UNITS := $(if $(filter-out inu_top,$(UNIT)),$(UNIT),$(UNITS))
+# Each unit or partition as its own top to a routed layout, then the timing of both corners;
+# every unit without UNIT, a partitioned unit as its partitions
+PNR_UNITS := $(if $(filter-out inu_top,$(UNIT)),$(UNIT),$(LAYOUTS))
 NUM_CORES ?= $(shell nproc)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	python3 $(ROOT)/syn/report.py pnr $(WORK) $(PNR_UNITS)
 
 pnr-%: check-flow
-	@case " $(UNITS) " in *" $* "*) ;; *) echo "UNIT must be one of: $(UNITS)"; exit 1;; esac
+	@case " $(UNITS) $(PARTITIONS) " in *" $* "*) ;; \
+	  *) echo "UNIT must be one of: $(UNITS) $(PARTITIONS)"; exit 1;; esac
 	mkdir -p $(WORK)
 	$(call ORFS,$*) NUM_CORES=$(NUM_CORES) route
 	$(call ORFS,$*) NUM_CORES=$(NUM_CORES) finish

@@ -8,6 +8,12 @@ import sys
 TARGET_KBIT = 640.0
 TOP = "inu_top"
 UNITS = ["inu_rx", "inu_stg", "inu_mem", "inu_mrg", "inu_tnr", "inu_snr", "inu_stat", "inu_csr"]
+# Units laid out as partitions, each partition as its own top
+PARTITIONS = {
+    "inu_tnr": ["inu_tnr_front", "inu_tnr_back", "inu_tnr_ctrl"],
+}
+PARTS = [part for unit in UNITS for part in PARTITIONS.get(unit, [])]
+CHECKED = UNITS + PARTS
 CORNERS = ["WC", "BC"]
 
 MACRO_RE = re.compile(r"fake(?:ram7?|regfile)_(\d+)x(\d+)$")
@@ -158,18 +164,18 @@ def parse_sta(text):
 
 
 def parse_paths(text):
-    """Port bits and input-to-output paths of each unit, from syn/port_paths.tcl."""
+    """Port bits and input-to-output paths of each unit and partition, from syn/port_paths.tcl."""
     ports = {}
-    paths = {unit: set() for unit in UNITS}
+    paths = {unit: set() for unit in CHECKED}
     for line in text.splitlines():
         fields = line.split()
-        if len(fields) == 4 and fields[0] == "ports" and fields[1] in UNITS:
+        if len(fields) == 4 and fields[0] == "ports" and fields[1] in CHECKED:
             ports[fields[1]] = (int(fields[2]), int(fields[3]))
-        elif len(fields) == 4 and fields[0] == "path" and fields[1] in UNITS:
+        elif len(fields) == 4 and fields[0] == "path" and fields[1] in CHECKED:
             paths[fields[1]].add((fields[2], fields[3]))
         else:
             fail(f"unparsed line in the port-path report: {line!r}")
-    missing = [unit for unit in UNITS if unit not in ports]
+    missing = [unit for unit in CHECKED if unit not in ports]
     if missing:
         fail(f"no port count for {', '.join(missing)} in the port-path report")
     return ports, paths
@@ -183,7 +189,7 @@ def listed_paths(text):
         fail("no section Paths through a unit in the architecture note")
     rows = re.findall(r"^   \* - ``(inu_\w+)``\n     - ``(\w+)``\n     - ``(\w+)``$",
                       section.group(1), re.M)
-    listed = {unit: set() for unit in UNITS}
+    listed = {unit: set() for unit in CHECKED}
     for unit, source, sink in rows:
         if unit not in listed:
             fail(f"unknown unit {unit} in the listed paths")
@@ -231,12 +237,17 @@ def synth(stat_path, sta_path, paths_path, arch_path):
                      f"{len(listed[name]):>6}")
             paths_ok = paths_ok and paths[name] == listed[name]
         print(line)
-    for name in UNITS:
+    for name in PARTS:
+        print(f"{name:<10} {'':>8} {'':>7} {'':>6} {'':>10} {'':>9} {'':>10} {ports[name][0]:>7} "
+              f"{ports[name][1]:>8} {len(paths[name]):>5} {len(listed[name]):>6}")
+        paths_ok = paths_ok and paths[name] == listed[name]
+    for name in CHECKED:
         for source, sink in sorted(paths[name] - listed[name]):
             print(f"unlisted path in {name}: {source} -> {sink}")
         for source, sink in sorted(listed[name] - paths[name]):
             print(f"listed path not found in {name}: {source} -> {sink}")
-    print(f"input-to-output paths of the units: {'as listed' if paths_ok else 'MISSED'}")
+    print(f"input-to-output paths of the units and partitions: "
+          f"{'as listed' if paths_ok else 'MISSED'}")
     return 0 if storage <= TARGET_KBIT and slack >= 0.0 and paths_ok else 1
 
 
@@ -345,7 +356,7 @@ def main():
     if len(args) == 5 and args[0] == "synth":
         sys.exit(synth(*args[1:]))
     if len(args) >= 3 and args[0] == "pnr":
-        unknown = [unit for unit in args[2:] if unit not in UNITS]
+        unknown = [unit for unit in args[2:] if unit not in CHECKED]
         if unknown:
             fail(f"unknown units: {', '.join(unknown)}")
         sys.exit(pnr(args[1], args[2:]))
