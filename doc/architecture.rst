@@ -156,7 +156,7 @@ The spatial filter's tap weight is the product of a spatial weight per tap class
 Paths through a unit
 --------------------
 
-Every unit is laid out as its own top, with 880 ps of each cycle given to the logic outside each port. A combinational path from an input port to an output port of a unit therefore gets what the two port budgets leave: 2,222 ps less 50 ps of setup uncertainty and twice 880 ps, which is 412 ps, and it fails as soon as the units that drive and take it sit apart. The units have no such path except those below, which their links need, each a few gates deep. ``make synth`` counts the paths on the RTL of every unit (``syn/port_paths.tcl``, memories mapped to flip-flops so that only asynchronous reads count) and fails when they differ from this table. The chain from the merge's output register through ``inu_stat`` and ``inu_csr`` back into the statistics read of ``inu_stat`` crosses three units in one cycle, and only the timing of the whole top in ``make synth`` checks it.
+Every unit is laid out as its own top, with 880 ps of each cycle given to the logic outside each port. A combinational path from an input port to an output port of a unit therefore gets what the two port budgets leave: 2,222 ps less 50 ps of setup uncertainty and twice 880 ps, which is 412 ps, and it fails as soon as the units that drive and take it sit apart. The units have no such path except those below, which their links need, each a few gates deep. ``make synth`` counts the paths on the RTL of every unit (``syn/port_paths.tcl``, memories mapped to flip-flops so that only asynchronous reads count) and fails when they differ from this table. The partitions of a partitioned unit are counted in the same way, and none of them has such a path. The chain from the merge's output register through ``inu_stat`` and ``inu_csr`` back into the statistics read of ``inu_stat`` crosses three units in one cycle, and only the timing of the whole top in ``make synth`` checks it.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +233,31 @@ Every unit is laid out as its own top, with 880 ps of each cycle given to the lo
      - ``paddr_i``
      - ``stat_rd_idx_o``
      - The bin or zone index is the word address of the setup phase.
+
+Partitions
+----------
+
+A unit too large to route in the memory of the build machine is laid out as partitions. The unit's module then holds only the instances of its partitions and the wires between them, and each partition is laid out as its own top with the same port budgets and criteria as a unit (``PARTITIONS_<unit>`` in ``syn/Makefile``). ``inu_tnr`` is cut into three:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partition
+     - Contents
+     - Cells
+   * - ``inu_tnr_front``
+     - Input FIFO, reference-domain compander C_R(x) and expansion E_R(cr) of both pixels with their delay lines, blend stages 1 and 2, the compander set of the read buffer
+     - 34,504
+   * - ``inu_tnr_back``
+     - Blend stages 3 to 11, current compander C(y) of both pixels, output FIFO, the current compander and scale settings
+     - 26,087
+   * - ``inu_tnr_ctrl``
+     - Frame control, settings select, reference-buffer records, error and done events, reader ``inu_tnr_rd``, writer ``inu_tnr_wr``
+     - 20,512
+
+The cell counts are from a synthesis of each partition alone. The blend pipeline still moves as one, under the enable formed from the output FIFO's level and the writer's room flag. Both are flip-flops, and each partition forms its own copy of the enable from them, so only the two levels cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
+
+Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flops. The front gets the input FIFO, because the compander's first multiply must start at a flop, and it registers the compander set of the read buffer from the record that the frame control selects at the frame's setup. Each setting that feeds arithmetic is registered in the partition that computes with it. The cut between front and back sits after stage 2, whose slope product leaves a register, so the back's first stage is only a clamp. The cuts add no cycle, and the latencies of the filter are those of the unit before the cut.
 
 Ingress and pairing
 -------------------

@@ -7,7 +7,7 @@ UNITS := inu_rx inu_stg inu_mem inu_mrg inu_tnr inu_snr inu_stat inu_csr
 # A unit too large to route in the memory of one machine is laid out as partitions, each its own
 # top with the unit's port budgets
 PARTITIONS_inu_tnr := inu_tnr_front inu_tnr_back inu_tnr_ctrl
-PARTITIONS := $(foreach u,$(UNITS),$(PARTITIONS_$(u)))
+PARTITIONS := $(strip $(foreach u,$(UNITS),$(PARTITIONS_$(u))))
 LAYOUTS := $(foreach u,$(UNITS),$(or $(PARTITIONS_$(u)),$(u)))
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(WORK) UNIT=$(1)
