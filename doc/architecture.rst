@@ -261,6 +261,28 @@ The cell counts are from the synthesis step of the flow on each partition alone.
 
 The weight table starts on the cycle that the frame's first beat is taken, as before. ``inu_snr_mean`` therefore takes the input valid, the start-of-frame bit and the filter enable from the unit's ports and the input ready from the front, and they end in the table's counter. The other lane has no green diagonal, and its four taps there are zero at every cut, so that each partition synthesized alone keeps only the 20 range-index multipliers.
 
+``inu_tnr`` has three partitions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partition
+     - Contents
+     - Cells
+   * - ``inu_tnr_front``
+     - Input FIFO, reference-domain compander C_R(x) and expansion E_R(cr) of both pixels with their delay lines, blend stages 1 and 2, the compander set of the read buffer
+     - 34,504
+   * - ``inu_tnr_back``
+     - Blend stages 3 to 11, current compander C(y) of both pixels, output FIFO, the current compander and scale settings
+     - 26,087
+   * - ``inu_tnr_ctrl``
+     - Frame control, settings select, reference-buffer records, error and done events, reader ``inu_tnr_rd``, writer ``inu_tnr_wr``
+     - 20,512
+
+The cell counts are from a synthesis of each partition alone. The blend pipeline still moves as one, under the enable formed from the output FIFO's level and the writer's room flag. Both are flip-flops, and each partition forms its own copy of the enable from them, so only the two levels cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
+
+Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flops. The front gets the input FIFO, because the compander's first multiply must start at a flop, and it registers the compander set of the read buffer from the record that the frame control selects at the frame's setup. Each setting that feeds arithmetic is registered in the partition that computes with it. The cut between front and back sits after stage 2, whose slope product leaves a register, so the back's first stage is only a clamp. The cuts add no cycle, and the latencies of the filter are those of the unit before the cut.
+
 Ingress and pairing
 -------------------
 

@@ -5,7 +5,8 @@ WORK := $(ROOT)/build/syn
 UNIT ?= inu_top
 UNITS := inu_rx inu_stg inu_mem inu_mrg inu_tnr inu_snr inu_stat inu_csr
 # A unit too large to route in the machine's memory is laid out as its partitions, each a
-# module that its top instantiates
+# module that its top instantiates, laid out as its own top with the unit's port budgets
+PARTITIONS_inu_tnr := inu_tnr_front inu_tnr_back inu_tnr_ctrl
 PARTITIONS_inu_snr := inu_snr_front inu_snr_range inu_snr_mean
 PARTITIONS := $(strip $(foreach u,$(UNITS),$(PARTITIONS_$(u))))
 LAYOUTS := $(foreach u,$(UNITS),$(or $(PARTITIONS_$(u)),$(u)))
