@@ -35,6 +35,7 @@ module inu_rx
     output logic          sht_valid_o,
     output inu_raw_beat_t sht_o,
     input  logic          sht_ready_i,
+    output logic          sht_end_o,
     output inu_fev_t      fev_o,
 
     // Joined pairs in, linear pairs out
@@ -75,6 +76,7 @@ module inu_rx
       .sht_valid_o    (sht_valid_o),
       .sht_o          (sht_o),
       .sht_ready_i    (sht_ready_i),
+      .sht_end_o      (sht_end_o),
       .fev_o          (fev_o),
       .err_o          (err_o),
       .nocontext_o    (nocontext_o)
@@ -100,7 +102,7 @@ module inu_rx
 
   // TREADY is low only in the cycle in which the reset is released.
   `INU_ASSERT(tready_outside_reset, !$rose(rst_ni) |-> s_tready_o)
-  `INU_ASSERT_KNOWN(stream_control_known, {s_tready_o, lng_valid_o, sht_valid_o})
+  `INU_ASSERT_KNOWN(stream_control_known, {s_tready_o, lng_valid_o, sht_valid_o, sht_end_o})
   `INU_ASSERT_KNOWN(pair_control_known, {pair_ready_o, lin_valid_o})
   `INU_ASSERT_KNOWN(context_control_known, {ctx_alloc_o, ctx_drop_o, nocontext_o})
   `INU_ASSERT(long_beat_known, lng_valid_o |-> !$isunknown(lng_o))

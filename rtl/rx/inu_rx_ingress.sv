@@ -35,6 +35,7 @@ module inu_rx_ingress
     output logic          sht_valid_o,
     output inu_raw_beat_t sht_o,
     input  logic          sht_ready_i,
+    output logic          sht_end_o,
     output inu_fev_t      fev_o,
 
     output inu_err_evt_t err_o,
@@ -222,6 +223,8 @@ module inu_rx_ingress
   logic nocontext_q;
   logic drop_q, drop_d;
   logic [CtxW-1:0] drop_idx_q;
+  logic sht_open_q, sht_open_d;  // a short frame was taken and no start of frame followed yet
+  logic sht_end_q, sht_end_d;
 
   always_comb begin
     tracked_now = tracked_q && !lng_lost;
@@ -240,6 +243,12 @@ module inu_rx_ingress
     sht_start = sht_pair || sht_inherit || (sht_sof && in_enable_q && !qualify && ctx_alloc_ok_i);
     sht_start_ctx = (sht_pair || sht_inherit) ? lng_ctx : ctx_alloc_idx_i;
     sht_start_geom = (sht_pair || sht_inherit) ? lng_geom : alloc_geom;
+
+    // A short start of frame that is discarded still ends the short frame in progress. The
+    // end goes to inu_stg in the cycle its beat would have taken, so the join sees it after
+    // the last beat of that frame.
+    sht_end_d = sht_sof && !sht_start && sht_open_q;
+    sht_open_d = sht_sof ? sht_start : sht_open_q;
 
     // Events of the tracked long frame. A close that follows an overflow drop or a cut can go
     // out at once. A close or release caused by this cycle's beat must follow that beat, so it
@@ -295,6 +304,8 @@ module inu_rx_ingress
       nocontext_q <= 1'b0;
       drop_q      <= 1'b0;
       drop_idx_q  <= '0;
+      sht_open_q  <= 1'b0;
+      sht_end_q   <= 1'b0;
       stagger_q   <= '0;
     end else begin
       tracked_q   <= tracked_d;
@@ -305,6 +316,8 @@ module inu_rx_ingress
       nocontext_q <= ctx_alloc_o && !ctx_alloc_ok_i;
       drop_q      <= drop_d;
       drop_idx_q  <= lng_ctx;
+      sht_open_q  <= sht_open_d;
+      sht_end_q   <= sht_end_d;
       if (lng_start) begin
         stagger_q <= alloc_cfg_i.stagger;
       end
@@ -315,6 +328,7 @@ module inu_rx_ingress
   assign nocontext_o = nocontext_q;
   assign ctx_drop_o = drop_q;
   assign ctx_drop_idx_o = drop_idx_q;
+  assign sht_end_o = sht_end_q;
 
   // ERROR EVENTS
   // Class bits are collected per context and one context is reported a cycle. Bits of one
@@ -375,7 +389,10 @@ module inu_rx_ingress
     cand = '0;
     for (int k = 0; k < CtxN; k++) begin
       cand_sum = {1'b0, rr_q} + (CtxW + 1)'(k);
-      cand = (cand_sum >= (CtxW + 1)'(CtxN)) ? CtxW'(cand_sum - (CtxW + 1)'(CtxN)) : CtxW'(cand_sum);
+      if (cand_sum >= (CtxW + 1)'(CtxN)) begin
+        cand_sum = cand_sum - (CtxW + 1)'(CtxN);
+      end
+      cand = CtxW'(cand_sum);
       if (!pick_found && (err_acc_q[cand] != '0) && !(grant && (cand == ctx_alloc_idx_i))) begin
         pick = cand;
         pick_found = 1'b1;
@@ -437,11 +454,12 @@ module inu_rx_ingress
   `INU_ASSERT(release_drops_context,
               (fev_o.kind == FEV_LNG_RELEASE) |-> ctx_drop_o && (ctx_drop_idx_o == fev_o.ctx))
   `INU_ASSERT(dropped_context_reported, ctx_drop_o |-> err_o.valid && (err_o.ctx == ctx_drop_idx_o))
-  `INU_ASSERT(
-      short_event_with_sof,
-      (fev_o.kind inside {FEV_SHT_PAIR, FEV_SHT_ABSENT}) |-> sht_valid_o && sht_o.sof && (sht_o.ctx == fev_o.ctx))
-  `INU_ASSERT(short_sof_with_event,
-              sht_valid_o && sht_o.sof |-> (fev_o.kind inside {FEV_SHT_PAIR, FEV_SHT_ABSENT}))
+  logic short_event;
+  assign short_event = fev_o.kind inside {FEV_SHT_PAIR, FEV_SHT_ABSENT};
+  `INU_ASSERT(short_event_with_sof,
+              short_event |-> sht_valid_o && sht_o.sof && (sht_o.ctx == fev_o.ctx))
+  `INU_ASSERT(short_sof_with_event, sht_valid_o && sht_o.sof |-> short_event)
+  `INU_ASSERT(short_end_alone, sht_end_o |-> !sht_valid_o)
   `INU_ASSERT(alloc_known, !$isunknown(ctx_alloc_o))
   `INU_ASSERT_KNOWN(fev_known, fev_o)
   `INU_ASSERT_KNOWN(err_known, err_o)

@@ -24,6 +24,7 @@ module inu_stg
     input  logic          sht_valid_i,
     input  inu_raw_beat_t sht_i,
     output logic          sht_ready_o,
+    input  logic          sht_end_i,
     input  inu_fev_t      fev_i,
 
     // ring write stream
@@ -249,10 +250,41 @@ module inu_stg
   logic [EntryW-1:0] sht_head;
   logic sht_pop;
 
+  logic end_pend_q;
+  logic end_want;
+  logic end_push;
+  logic [EntryW-1:0] push_data;
+
   // One entry stays free for a start of frame, so a new short frame is not
   // refused after its frame event has been queued.
   assign sht_ready_o = sht_i.sof ? (level < LevelW'(MAX_WIDTH)) : (level < LevelW'(MAX_WIDTH - 1));
   assign sht_push = sht_valid_i && sht_ready_o;
+
+  // FRAME END MARKER
+  // A discarded short start of frame enters as a start-of-frame marker without its line
+  // marker, which ends the join's frame and is then dropped. It shares the start of frame's
+  // entry and waits for room rather than be lost, because nothing else would end the frame.
+  // A short beat pushed while it waits can only be a new start of frame, which ends the
+  // frame itself.
+  assign end_want = sht_end_i || end_pend_q;
+  assign end_push = end_want && !sht_valid_i && (level < LevelW'(MAX_WIDTH));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_pend_q <= 1'b0;
+    end else begin
+      end_pend_q <= end_want && !end_push && !sht_push;
+    end
+  end
+
+  always_comb begin
+    push_data = {
+      sht_i.sof, sht_i.sol || sht_i.sof, sht_i.pix[1][IN_BITS-1:0], sht_i.pix[0][IN_BITS-1:0]
+    };
+    if (end_push) begin
+      push_data = {2'b10, BeatW'(0)};
+    end
+  end
 
   inu_stg_sfifo #(
       .DEPTH(MAX_WIDTH),
@@ -260,10 +292,8 @@ module inu_stg
   ) u_sfifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i(sht_push),
-      .push_data_i({
-        sht_i.sof, sht_i.sol || sht_i.sof, sht_i.pix[1][IN_BITS-1:0], sht_i.pix[0][IN_BITS-1:0]
-      }),
+      .push_i(sht_push || end_push),
+      .push_data_i(push_data),
       .pop_i(sht_pop),
       .head_valid_o(sht_head_valid),
       .head_data_o(sht_head),
@@ -342,7 +372,10 @@ module inu_stg
   assign err_o = err_q;
 
   `INU_ASSERT(sfifo_level_bound, level <= LevelW'(MAX_WIDTH))
+  `INU_ASSERT(end_not_with_beat, !(sht_end_i && sht_valid_i))
   `INU_COVER(cover_short_refused, sht_valid_i && !sht_ready_o)
+  `INU_COVER(cover_frame_end_marker, end_push)
+  `INU_COVER(cover_frame_end_waits, end_pend_q)
   `INU_COVER(cover_long_refused, lng_valid_i && !lng_ready_o)
   `INU_COVER(cover_cut_frame_release, frame_end && (frame_end_line < head_lines))
   `INU_COVER(cover_bad_line_skipped, skip)

@@ -66,10 +66,12 @@ module inu_stg_join
   logic h_sof;
   logic h_sol;
   logic h_mark;
+  logic h_end;  // frame end marker of a discarded start of frame
   logic [BeatW-1:0] h_pix;
 
   assign {h_sof, h_sol, h_pix} = sht_i;
   assign h_mark = h_sof || h_sol;
+  assign h_end = h_sof && !h_sol;
   assign out_free = !out_full;
 
   // SETTINGS SELECT
@@ -135,7 +137,7 @@ module inu_stg_join
     if (!frame_q) begin
       // between frames: wait for a start of frame, drop anything else
       if (sht_valid_i) begin
-        if (!h_sof) begin
+        if (!h_sof || h_end) begin
           drop = 1'b1;
         end else if (head_valid_i && (cfg_ctx_q == head_ctx_i)) begin
           start = 1'b1;
@@ -277,7 +279,8 @@ module inu_stg_join
   // ASSERTIONS
   `INU_ASSERT_HOLD(pair_hold, pair_valid_o, pair_ready_i, pair_o)
   `INU_ASSERT(eof_on_eol, !(pair_valid_o && pair_o.eof && !pair_o.eol))
-  `INU_ASSERT(sof_has_frame, !(!frame_q && sht_valid_i && h_sof && !head_valid_i))
+  `INU_ASSERT(sof_has_frame, !(!frame_q && sht_valid_i && h_sof && !h_end && !head_valid_i))
+  `INU_ASSERT(end_never_joined, !(beat_go && h_end && !is_pad))
   `INU_ASSERT(long_pop_valid, !(lng_pop_o && !lng_valid_i))
   `INU_ASSERT(desc_pop_valid, !(desc_pop_o && !desc_valid_i))
   `INU_ASSERT(col_in_line, !frame_q || (col_q <= beats_q))

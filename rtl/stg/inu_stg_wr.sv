@@ -426,12 +426,14 @@ module inu_stg_wr
   `INU_ASSERT(pop_of_requested, !(wr_pop_i && (head_q == req_q) && (pop_word_q == '0)))
   `INU_ASSERT_HOLD(req_hold, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `INU_ASSERT_KNOWN(ready_known, lng_ready_o)
-  `INU_ASSERT(
-      event_only_on_sof,
-      lng_valid_i && !lng_i.sof |-> (drop_lines_i == drop_lines_pre_i) && (kill_open_i == kill_open_pre_i))
+`ifndef SYNTHESIS
+  logic events_as_pre;
+  logic ready_expected;
+  assign events_as_pre  = (drop_lines_i == drop_lines_pre_i) && (kill_open_i == kill_open_pre_i);
+  assign ready_expected = discard || (is_sol ? (slot_avail_i && room_line) : room_beat);
+`endif
+  `INU_ASSERT(event_only_on_sof, lng_valid_i && !lng_i.sof |-> events_as_pre)
   `INU_ASSERT(abort_only_on_sol, lng_valid_i && !is_sol |-> !lng_abort_i)
-  `INU_ASSERT(
-      ready_as_with_event,
-      lng_valid_i |-> (lng_ready_o == (discard || (is_sol ? (slot_avail_i && room_line) : room_beat))))
+  `INU_ASSERT(ready_as_with_event, lng_valid_i |-> (lng_ready_o == ready_expected))
 
 endmodule

@@ -116,6 +116,7 @@ module inu_top
   inu_raw_beat_t lng_beat;
   logic sht_valid;
   logic sht_ready;
+  logic sht_end;
   inu_raw_beat_t sht_beat;
   inu_fev_t fev;
   logic pair_valid;
@@ -191,6 +192,7 @@ module inu_top
       .sht_valid_o    (sht_valid),
       .sht_o          (sht_beat),
       .sht_ready_i    (sht_ready),
+      .sht_end_o      (sht_end),
       .fev_o          (fev),
       .pair_valid_i   (pair_valid),
       .pair_i         (pair_beat),
@@ -221,6 +223,7 @@ module inu_top
       .sht_valid_i   (sht_valid),
       .sht_i         (sht_beat),
       .sht_ready_o   (sht_ready),
+      .sht_end_i     (sht_end),
       .fev_i         (fev),
       .wr_req_valid_o(wr_req_valid[STREAM_RING]),
       .wr_req_o      (wr_req[STREAM_RING]),
