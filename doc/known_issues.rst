@@ -9,11 +9,6 @@ Targets
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
-Failing tests
--------------
-
-- ``enable_clear_cut_short`` fails at its poll after frame 2. Frame 1 is cut after 5 short lines and 11 beats, and frame 2's short start of frame arrives while ``ENABLE`` is clear. The interface note makes that start of frame end frame 1 (Configuration and shadowing), but frame 1 stops at the output after 105 of its 192 beats (the spatial filter is two lines behind), and ``FRAME_STATUS`` stays at one frame until the poll times out after 400,000 cycles. Without the poll (run outside the suite) frame 1 ends at cycle 6,118, 201 cycles after the next short start of frame, which is taken with ``ENABLE`` set, instead of after frame 2's short start of frame at cycle 3,023, and every beat, DRAM byte and counter matches the model. With ``ENABLE`` left clear the frame would never leave. A long start of frame that arrives while ``ENABLE`` is clear follows the note (``enable_clear_cut_long``, ``enable_clear_unpaired``). This is a hang of that frame's output for as long as ``ENABLE`` stays clear, so it holds back a release. A fix needs ``inu_rx`` to tell the join of ``inu_stg`` that the short frame has ended when it discards the start of frame, which changes both units and their layouts.
-
 Layout and gate-level check
 ---------------------------
 

@@ -51,6 +51,7 @@ module tb_inu_rx;
   logic sht_valid;
   inu_raw_beat_t sht_beat;
   logic sht_ready;
+  logic sht_end;
   inu_fev_t fev;
   logic pair_valid = 1'b0;
   inu_pair_beat_t pair_beat = '0;
@@ -92,6 +93,7 @@ module tb_inu_rx;
       .sht_valid_o    (sht_valid),
       .sht_o          (sht_beat),
       .sht_ready_i    (sht_ready),
+      .sht_end_o      (sht_end),
       .fev_o          (fev),
       .pair_valid_i   (pair_valid),
       .pair_i         (pair_beat),
@@ -188,6 +190,7 @@ module tb_inu_rx;
       if (lng_valid && lng_ready)
         got_q[L].push_back(beat_str(owner[lng_beat.ctx], lng_beat.sof, lng_beat.sol, lng_beat.eol,
                                     tag_of(lng_beat)));
+      if (sht_end) got_q[S].push_back("E END");
       if (sht_valid && sht_ready)
         got_q[S].push_back(beat_str(owner[sht_beat.ctx], sht_beat.sof, sht_beat.sol, sht_beat.eol,
                                     tag_of(sht_beat)));
@@ -223,6 +226,7 @@ module tb_inu_rx;
   bit trk_paired;
   bit trk_closed;
   int trk_stagger;
+  bit sht_open;  // a short frame was taken and no short start of frame followed
   // long frame whose start of frame was refused by the beat before
   bit lost_valid;
   int lost_fid;
@@ -237,8 +241,9 @@ module tb_inu_rx;
     return (e == L) ? ERR_GEOM_L : ERR_GEOM_S;
   endfunction
 
-  function automatic bit grant_model();
-    if (deny || (m_busy >= CtxN)) begin
+  // A context that the same start of frame releases is still held at its request.
+  function automatic bit grant_model(input int freed_now = 0);
+    if (deny || (m_busy + freed_now >= CtxN)) begin
       exp_nocontext++;
       return 0;
     end
@@ -260,6 +265,7 @@ module tb_inu_rx;
     in_line = '{0, 0};
     trk_valid = 0;
     lost_valid = 0;
+    sht_open = 0;
     m_busy = 0;
   endfunction
 
@@ -280,12 +286,17 @@ module tb_inu_rx;
       end
       live[e] = 0;
       if (e == L) begin
+        int freed_now = 0;
         if (trk_valid) begin
-          if (!trk_paired) release_long();
-          else if (!trk_closed) exp_q[L].push_back($sformatf("E CLOSE f%0d", fid[L]));
+          if (!trk_paired) begin
+            release_long();
+            freed_now = 1;
+          end else if (!trk_closed) begin
+            exp_q[L].push_back($sformatf("E CLOSE f%0d", fid[L]));
+          end
         end
         trk_valid = 0;
-        if (enable && grant_model()) begin
+        if (enable && grant_model(freed_now)) begin
           live[L] = 1;
           fid[L] = m_grants++;
           trk_valid = 1;
@@ -314,6 +325,12 @@ module tb_inu_rx;
           exp_q[S].push_back($sformatf("E ABSENT f%0d", fid[S]));
           add_err(fid[S], ERR_MISSING);
         end
+      end
+      // Every short start of frame ends the short frame before it. One that is discarded
+      // says so on its own, in place of its beat.
+      if (e == S) begin
+        if (!live[S] && sht_open) exp_q[S].push_back("E END");
+        sht_open = live[S];
       end
       if (!live[e]) return;
       lines[e] = 0;
@@ -535,6 +552,13 @@ module tb_inu_rx;
     end
   endtask
 
+  // A scenario about frame ends must expect one
+  task automatic expect_end(input string name);
+    bit found = 0;
+    foreach (exp_q[S][i]) if (exp_q[S][i] == "E END") found = 1;
+    if (!found) fail($sformatf("'%s' expects no frame end", name));
+  endtask
+
   // Contexts of frames that can see no more input go back, as after an output end of frame
   task automatic free_contexts();
     int keep[int];
@@ -663,6 +687,8 @@ module tb_inu_rx;
   endtask
 
   // SCENARIOS
+  int refused_before;
+
   initial begin
     commit_cfg = '0;
     ctx_cfg = '0;
@@ -846,6 +872,44 @@ module tb_inu_rx;
     frame_pair(3);
     frame_pair(3);
     check("three contexts held, fourth frame without context");
+    free_contexts();
+
+    // discarded starts of frame end the frames in progress of their exposure
+    for (int n = 0; n < 3; n++) line(L, 8, n == 0);
+    for (int n = 0; n < 3; n++) begin
+      line(S, 8, n == 0);
+      line(L, 8);
+    end
+    beat(S, 0, 0);
+    beat(S, 0, 0);
+    beat(L, 0, 0);
+    enable = 1'b0;
+    frame_pair(3);
+    enable = 1'b1;
+    frame_pair(3);
+    expect_end("frames cut mid-line by starts of frame while disabled");
+    check("frames cut mid-line by starts of frame while disabled");
+    free_contexts();
+    repeat (CtxN - 1 - m_busy) frame_pair(3);
+    refused_before = exp_nocontext;
+    for (int n = 0; n < 3; n++) line(L, 8, n == 0);
+    for (int n = 0; n < 3; n++) begin
+      line(S, 8, n == 0);
+      line(L, 8);
+    end
+    beat(S, 0, 0);
+    beat(L, 0, 0);
+    frame_pair(3);
+    expect_end("frames cut mid-line by starts of frame that find every context held");
+    if (exp_nocontext != refused_before + 2) fail("both starts of frame should find no context");
+    check("frames cut mid-line by starts of frame that find every context held");
+    free_contexts();
+    repeat (CtxN - 1 - m_busy) frame_pair(3);
+    refused_before = exp_nocontext;
+    line(L, 8, 1);
+    frame_pair(3);
+    if (exp_nocontext != refused_before + 1) fail("the long start of frame should find no context");
+    check("unpaired long frame cut by a start of frame that finds every context held");
     free_contexts();
 
     // random interleave with random gaps

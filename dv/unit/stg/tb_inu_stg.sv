@@ -28,6 +28,7 @@ module tb_inu_stg;
   logic sht_valid;
   inu_raw_beat_t sht_beat;
   logic sht_ready;
+  logic sht_end;
   inu_fev_t fev;
   logic wr_req_valid;
   inu_mem_req_t wr_req;
@@ -72,6 +73,7 @@ module tb_inu_stg;
       .sht_valid_i   (sht_valid),
       .sht_i         (sht_beat),
       .sht_ready_o   (sht_ready),
+      .sht_end_i     (sht_end),
       .fev_i         (fev),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_o      (wr_req),
@@ -171,6 +173,7 @@ module tb_inu_stg;
   bit u_close[MaxU];  // close event after the last long line
   bit u_drain[MaxU];  // short frame waits until the short FIFO has drained
   bit u_early[MaxU];  // short frame without a long one, started while the long frame before runs
+  bit u_end[MaxU];  // a discarded short start of frame follows the short frame
   int u_cut_beats_l[MaxU][MaxH];  // beats of a long line cut short, 0 for a whole line
   int u_cut_beats_s[MaxU][MaxH];  // beats of a short line ended early, 0 for a whole line
 
@@ -230,6 +233,7 @@ module tb_inu_stg;
     u_close[u] = 1'b1;
     u_drain[u] = 1'b0;
     u_early[u] = 1'b0;
+    u_end[u] = 1'b0;
     for (int n = 0; n < MaxH; n++) begin
       for (int c = 0; c < MaxB; c++) begin
         l_data[u][n][c] = BeatW'($urandom);
@@ -469,6 +473,8 @@ module tb_inu_stg;
   bit abort_pending;
   bit close_pending;
   bit release_pending;
+  bit end_pending;
+  bit end_waited;  // a frame end found the short FIFO full
   int lng_sent_u;
   int lng_sent_n;
   int sht_sent_u;
@@ -516,6 +522,7 @@ module tb_inu_stg;
   task automatic drive_idle();
     lng_valid <= 1'b0;
     sht_valid <= 1'b0;
+    sht_end   <= 1'b0;
     lng_abort <= 1'b0;
     fev <= '{kind: FEV_NONE, ctx: '0};
   endtask
@@ -560,6 +567,7 @@ module tb_inu_stg;
           // the ingress drops the rest of the frame
           if (sht_sent_u == su && sht_sent_n == sn) begin
             s_finished[su] = 1;
+            if (u_end[su]) end_pending = 1;
             su++;
             sn = 0;
             sc = 0;
@@ -594,6 +602,11 @@ module tb_inu_stg;
     if (close_pending) begin
       fev <= '{kind: FEV_LNG_CLOSE, ctx: '0};
       close_pending = 0;
+      return;
+    end
+    if (end_pending) begin
+      sht_end <= 1'b1;
+      end_pending = 0;
       return;
     end
     if (rand_range(0, 99) < p_idle) return;
@@ -701,6 +714,7 @@ module tb_inu_stg;
         sn++;
         if (sn == u_lines_s[su]) begin
           s_finished[su] = 1;
+          if (u_end[su]) end_pending = 1;
           su++;
           sn = 0;
         end
@@ -739,6 +753,7 @@ module tb_inu_stg;
     out_stall = (stall_out_unit >= 0) &&
                 (lu <= stall_out_unit || stall_out_end == 0 || longint'(cycle) < stall_out_end);
     if (rst_ni && u_dut.u_queue.used == 8'(RingSlots)) ring_full_seen = 1;
+    if (rst_ni && sht_end && sfifo_level == ColW'(MAX_WIDTH)) end_waited = 1;
   end
 
   always @(posedge clk_i) begin
@@ -855,6 +870,7 @@ module tb_inu_stg;
     abort_pending = 0;
     close_pending = 0;
     release_pending = 0;
+    end_pending = 0;
     lng_presented = 0;
     sht_presented = 0;
     checked_at_start = pairs_checked;
@@ -865,7 +881,7 @@ module tb_inu_stg;
     sfifo_peak = 0;
     start_cycle = int'(cycle);
     while (!(lu >= n_units && su >= n_units && !abort_pending && !close_pending &&
-             !release_pending && cu >= n_units)) begin
+             !release_pending && !end_pending && cu >= n_units)) begin
       @(posedge clk_i);
       ingress_cycle();
       next_check_unit();
@@ -966,6 +982,40 @@ module tb_inu_stg;
     add_unit(1, 1, 4, 40, 12);
     add_unit(1, 1, 0, 64, 9);
     run_units("plain");
+
+    // Discarded short starts of frame end the short frame in progress on their own: cut
+    // mid-line, cut between lines, after a whole frame (nothing to end), on a frame without a
+    // long one, and on the last frame of the run, which no later start of frame ends.
+    new_scenario();
+    p_ready = 70;
+    add_unit(1, 1, 1, 32, 10);
+    u_lines_s[0] = 5;
+    u_cut_beats_s[0][4] = 7;
+    u_end[0] = 1;
+    add_unit(1, 1, 0, 32, 8);
+    u_lines_s[1] = 3;
+    u_end[1] = 1;
+    add_unit(1, 1, 2, 32, 8);
+    u_end[2] = 1;
+    add_unit(0, 1, 0, 32, 6);
+    u_lines_s[3] = 2;
+    u_end[3] = 1;
+    add_unit(1, 1, 1, 32, 10);
+    u_lines_s[4] = 4;
+    u_cut_beats_s[4][3] = 3;
+    u_end[4] = 1;
+    fork
+      run_units("discarded_sof_ends_frame");
+      begin
+        repeat (100_000) @(posedge clk_i);
+        $display("TEST FAILED: discarded_sof_ends_frame hung at check unit %0d row %0d", cu, cr);
+        $fatal(1);
+      end
+    join_any
+    disable fork;
+    if (pad_seen == 0) fail("discarded_sof_ends_frame without padded beats");
+    wait_ring_empty("discarded_sof_ends_frame");
+    p_ready = 100;
 
     if (SMALL == 0) begin
       // stagger 64 with long latency and backpressure
@@ -1310,6 +1360,37 @@ module tb_inu_stg;
       u_drain[3] = 1;
       run_units("stalled_output");
       if (refused_long == 0 || refused_short == 0) fail("no refused beats in the overflow runs");
+
+      // The frame end of a discarded start of frame finds the short FIFO full. A stalled
+      // output lets a frame fill the FIFO and lose its rest, and a one-beat frame takes the
+      // entry kept for a start of frame. Its end must wait for room, not be lost.
+      new_scenario();
+      p_idle = 0;
+      p_ready = 100;
+      p_mem_ready = 100;
+      lat_min = 20;
+      lat_max = 60;
+      add_unit(0, 1, 0, MaxB, MaxH - 2);
+      add_unit(0, 1, 0, 32, 4);
+      u_lines_s[1] = 1;
+      u_cut_beats_s[1][0] = 1;
+      u_end[1] = 1;
+      stall_out_unit = 0;
+      stall_out_extra = 2 * MAX_WIDTH + 2000;
+      stall_out_end = 0;
+      end_waited = 0;
+      fork
+        run_units("frame_end_waits_for_room");
+        begin
+          repeat (200_000) @(posedge clk_i);
+          $display("TEST FAILED: frame_end_waits_for_room hung at check unit %0d row %0d", cu, cr);
+          $fatal(1);
+        end
+      join_any
+      disable fork;
+      if (!end_waited) fail("frame_end_waits_for_room: the frame end found room");
+      stall_out_unit = -1;
+      p_idle = 20;
       allow_refuse = 0;
 
       // reset in mid-traffic, then clean frames
