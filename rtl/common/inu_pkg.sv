@@ -197,14 +197,13 @@ package inu_pkg;
 
   // Consumers that select a context, one select input of inu_csr each
   localparam int unsigned CfgSelCond = 0;
-  localparam int unsigned CfgSelStgRd = 1;
-  localparam int unsigned CfgSelStgJoin = 2;
-  localparam int unsigned CfgSelMrg = 3;
-  localparam int unsigned CfgSelTnr = 4;
-  localparam int unsigned CfgSelSnr = 5;
-  localparam int unsigned CfgSelStat = 6;
-  localparam int unsigned CfgSelGhost = 7;
-  localparam int unsigned CfgSelN = 8;
+  localparam int unsigned CfgSelStg = 1;
+  localparam int unsigned CfgSelMrg = 2;
+  localparam int unsigned CfgSelTnr = 3;
+  localparam int unsigned CfgSelSnr = 4;
+  localparam int unsigned CfgSelStat = 5;
+  localparam int unsigned CfgSelGhost = 6;
+  localparam int unsigned CfgSelN = 7;
 
   // Each consumer reads part of the set, so the rest of the argument is unused by design.
   /* verilator lint_off UNUSEDSIGNAL */

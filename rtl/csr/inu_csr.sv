@@ -28,8 +28,7 @@ module inu_csr
     // settings of each consumer, from the context its select named in the cycle before
     input  logic           [CfgSelN-1:0][CtxW-1:0] cfg_sel_i,
     output inu_cond_cfg_t                          cond_cfg_o,
-    output inu_geom_cfg_t                          stg_rd_cfg_o,
-    output inu_geom_cfg_t                          stg_join_cfg_o,
+    output inu_geom_cfg_t                          stg_cfg_o,
     output inu_mrg_cfg_t                           mrg_cfg_o,
     output inu_ghost_cfg_t                         ghost_cfg_o,
     output inu_tnr_cfg_t                           tnr_cfg_o,
@@ -322,10 +321,9 @@ module inu_csr
     end
   end
 
-  assign cond_cfg_o = cond_fields(ctx_cfg[sel_q[CfgSelCond]]);
-  assign stg_rd_cfg_o = geom_fields(ctx_cfg[sel_q[CfgSelStgRd]]);
-  assign stg_join_cfg_o = geom_fields(ctx_cfg[sel_q[CfgSelStgJoin]]);
-  assign mrg_cfg_o = mrg_fields(ctx_cfg[sel_q[CfgSelMrg]]);
+  assign cond_cfg_o  = cond_fields(ctx_cfg[sel_q[CfgSelCond]]);
+  assign stg_cfg_o   = geom_fields(ctx_cfg[sel_q[CfgSelStg]]);
+  assign mrg_cfg_o   = mrg_fields(ctx_cfg[sel_q[CfgSelMrg]]);
   assign ghost_cfg_o = ghost_fields(ctx_cfg[sel_q[CfgSelGhost]]);
   always_comb begin
     tnr_cfg_o = tnr_fields(ctx_cfg[sel_q[CfgSelTnr]]);

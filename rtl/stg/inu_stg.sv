@@ -10,11 +10,9 @@ module inu_stg
     input logic                  rst_ni,
     input logic [BurstAddrW-1:0] ring_base_i,
 
-    // settings of the ring reader and the join
-    output logic          [CtxW-1:0] rd_cfg_sel_o,
-    input  inu_geom_cfg_t            rd_cfg_i,
-    output logic          [CtxW-1:0] join_cfg_sel_o,
-    input  inu_geom_cfg_t            join_cfg_i,
+    // Settings of the context that cfg_sel_o named in the cycle before
+    output logic          [CtxW-1:0] cfg_sel_o,
+    input  inu_geom_cfg_t            cfg_i,
 
     // ingress
     input  logic          lng_valid_i,
@@ -189,6 +187,25 @@ module inu_stg
       .frame_end_line_i(frame_end_line)
   );
 
+  // SETTINGS SELECT
+  // The ring reader and the join both start a frame at the head of the short-frame queue, so
+  // one select serves them. It follows the head, and inu_csr registers it, so cfg_ctx_q is the
+  // context that cfg_i shows.
+  logic [CtxW-1:0] cfg_sel_q;
+  logic [CtxW-1:0] cfg_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_sel_q <= '0;
+      cfg_ctx_q <= '0;
+    end else begin
+      cfg_sel_q <= head_ctx_next;
+      cfg_ctx_q <= cfg_sel_q;
+    end
+  end
+
+  assign cfg_sel_o = cfg_sel_q;
+
   // RING READER
   logic desc_valid;
   logic desc_absent;
@@ -207,11 +224,10 @@ module inu_stg
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ring_base_i     (ring_base_i),
-      .cfg_sel_o       (rd_cfg_sel_o),
-      .cfg_i           (rd_cfg_i),
+      .cfg_ctx_i       (cfg_ctx_q),
+      .cfg_i           (cfg_i),
       .head_valid_i    (head_valid),
       .head_ctx_i      (head_ctx),
-      .head_ctx_next_i (head_ctx_next),
       .head_paired_i   (head_paired),
       .head_first_i    (head_first),
       .head_lines_i    (head_lines),
@@ -306,28 +322,27 @@ module inu_stg
   inu_stg_join #(
       .IN_BITS(IN_BITS)
   ) u_join (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_sel_o      (join_cfg_sel_o),
-      .cfg_i          (join_cfg_i),
-      .sht_valid_i    (sht_head_valid),
-      .sht_i          (sht_head),
-      .sht_pop_o      (sht_pop),
-      .head_valid_i   (head_valid),
-      .head_ctx_i     (head_ctx),
-      .head_ctx_next_i(head_ctx_next),
-      .head_paired_i  (head_paired),
-      .desc_valid_i   (desc_valid),
-      .desc_absent_i  (desc_absent),
-      .desc_pop_o     (desc_pop),
-      .lng_valid_i    (lng_valid),
-      .lng_data_i     (lng_data),
-      .lng_err_i      (lng_err),
-      .lng_pop_o      (lng_pop),
-      .frame_end_o    (frame_end),
-      .pair_valid_o   (pair_valid_o),
-      .pair_o         (pair_o),
-      .pair_ready_i   (pair_ready_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_ctx_i    (cfg_ctx_q),
+      .cfg_i        (cfg_i),
+      .sht_valid_i  (sht_head_valid),
+      .sht_i        (sht_head),
+      .sht_pop_o    (sht_pop),
+      .head_valid_i (head_valid),
+      .head_ctx_i   (head_ctx),
+      .head_paired_i(head_paired),
+      .desc_valid_i (desc_valid),
+      .desc_absent_i(desc_absent),
+      .desc_pop_o   (desc_pop),
+      .lng_valid_i  (lng_valid),
+      .lng_data_i   (lng_data),
+      .lng_err_i    (lng_err),
+      .lng_pop_o    (lng_pop),
+      .frame_end_o  (frame_end),
+      .pair_valid_o (pair_valid_o),
+      .pair_o       (pair_o),
+      .pair_ready_i (pair_ready_i)
   );
 
   // RING ERRORS
@@ -372,6 +387,7 @@ module inu_stg
   assign err_o = err_q;
 
   `INU_ASSERT(sfifo_level_bound, level <= LevelW'(MAX_WIDTH))
+  `INU_ASSERT(select_one_ahead, cfg_sel_q == head_ctx)
   `INU_ASSERT(end_not_with_beat, !(sht_end_i && sht_valid_i))
   `INU_COVER(cover_short_refused, sht_valid_i && !sht_ready_o)
   `INU_COVER(cover_frame_end_marker, end_push)

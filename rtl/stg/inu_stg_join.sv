@@ -9,9 +9,9 @@ module inu_stg_join
     input logic clk_i,
     input logic rst_ni,
 
-    // Settings of the context that cfg_sel_o named in the cycle before
-    output logic          [CtxW-1:0] cfg_sel_o,
-    input  inu_geom_cfg_t            cfg_i,
+    // settings of context cfg_ctx_i
+    input logic          [CtxW-1:0] cfg_ctx_i,
+    input inu_geom_cfg_t            cfg_i,
 
     // short FIFO head: sof, sol, two raw pixels
     input  logic              sht_valid_i,
@@ -21,7 +21,6 @@ module inu_stg_join
     // head of the short-frame queue
     input logic            head_valid_i,
     input logic [CtxW-1:0] head_ctx_i,
-    input logic [CtxW-1:0] head_ctx_next_i,
     input logic            head_paired_i,
 
     // ring reader
@@ -74,24 +73,6 @@ module inu_stg_join
   assign h_end = h_sof && !h_sol;
   assign out_free = !out_full;
 
-  // SETTINGS SELECT
-  // The select follows the head of the short-frame queue, and a frame starts only once cfg_i
-  // shows its context (cfg_ctx_q, as inu_csr registers the select).
-  logic [CtxW-1:0] sel_q;
-  logic [CtxW-1:0] cfg_ctx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_q <= '0;
-      cfg_ctx_q <= '0;
-    end else begin
-      sel_q <= head_ctx_next_i;
-      cfg_ctx_q <= sel_q;
-    end
-  end
-
-  assign cfg_sel_o = sel_q;
-
   // BEAT DECISION
   logic start;
   logic take_desc;
@@ -139,7 +120,7 @@ module inu_stg_join
       if (sht_valid_i) begin
         if (!h_sof || h_end) begin
           drop = 1'b1;
-        end else if (head_valid_i && (cfg_ctx_q == head_ctx_i)) begin
+        end else if (head_valid_i && (cfg_ctx_i == head_ctx_i)) begin
           start = 1'b1;
         end
       end

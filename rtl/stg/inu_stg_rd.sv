@@ -11,14 +11,13 @@ module inu_stg_rd
     input logic                  rst_ni,
     input logic [BurstAddrW-1:0] ring_base_i,
 
-    // Settings of the context that cfg_sel_o named in the cycle before
-    output logic          [CtxW-1:0] cfg_sel_o,
-    input  inu_geom_cfg_t            cfg_i,
+    // settings of context cfg_ctx_i
+    input logic          [CtxW-1:0] cfg_ctx_i,
+    input inu_geom_cfg_t            cfg_i,
 
     // head frame and slot status
     input  logic            head_valid_i,
     input  logic [CtxW-1:0] head_ctx_i,
-    input  logic [CtxW-1:0] head_ctx_next_i,
     input  logic            head_paired_i,
     input  logic [SeqW-1:0] head_first_i,
     input  logic [RowW-1:0] head_lines_i,
@@ -138,25 +137,9 @@ module inu_stg_rd
 
   assign req_free = !req_valid_q || rd_req_ready_i;
 
-  // SETTINGS SELECT
-  // The select follows the head of the short-frame queue. inu_csr registers it, so cfg_ctx_q
-  // is the context that cfg_i shows, and a frame's geometry is read once cfg_i shows its head.
-  logic [CtxW-1:0] sel_q;
-  logic [CtxW-1:0] cfg_ctx_q;
+  // A frame's geometry is read once cfg_i shows its head.
   logic cfg_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_q <= '0;
-      cfg_ctx_q <= '0;
-    end else begin
-      sel_q <= head_ctx_next_i;
-      cfg_ctx_q <= sel_q;
-    end
-  end
-
-  assign cfg_sel_o = sel_q;
-  assign cfg_ready = (cfg_ctx_q == head_ctx_i);
+  assign cfg_ready = (cfg_ctx_i == head_ctx_i);
 
   // LINE WALK
   logic in_ring;
@@ -524,6 +507,5 @@ module inu_stg_rd
   `INU_ASSERT(lng_no_underflow, !(lng_pop_i && !lng_valid_o))
   `INU_ASSERT(no_decide_without_head, !((state_q == RD_DECIDE) && !head_valid_i))
   `INU_ASSERT(size_of_head, (state_q == RD_SIZE) |-> cfg_ready)
-  `INU_ASSERT(select_one_ahead, sel_q == head_ctx_i)
 
 endmodule

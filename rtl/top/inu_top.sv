@@ -101,8 +101,7 @@ module inu_top
   inu_alloc_cfg_t alloc_cfg;
   logic [CfgSelN-1:0][CtxW-1:0] cfg_sel;
   inu_cond_cfg_t cond_cfg;
-  inu_geom_cfg_t stg_rd_cfg;
-  inu_geom_cfg_t stg_join_cfg;
+  inu_geom_cfg_t stg_cfg;
   inu_mrg_cfg_t mrg_cfg;
   inu_ghost_cfg_t ghost_cfg;
   inu_tnr_cfg_t tnr_cfg;
@@ -212,10 +211,8 @@ module inu_top
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .ring_base_i   (ring_base),
-      .rd_cfg_sel_o  (cfg_sel[CfgSelStgRd]),
-      .rd_cfg_i      (stg_rd_cfg),
-      .join_cfg_sel_o(cfg_sel[CfgSelStgJoin]),
-      .join_cfg_i    (stg_join_cfg),
+      .cfg_sel_o     (cfg_sel[CfgSelStg]),
+      .cfg_i         (stg_cfg),
       .lng_valid_i   (lng_valid),
       .lng_i         (lng_beat),
       .lng_ready_o   (lng_ready),
@@ -399,8 +396,7 @@ module inu_top
       .alloc_cfg_o      (alloc_cfg),
       .cfg_sel_i        (cfg_sel),
       .cond_cfg_o       (cond_cfg),
-      .stg_rd_cfg_o     (stg_rd_cfg),
-      .stg_join_cfg_o   (stg_join_cfg),
+      .stg_cfg_o        (stg_cfg),
       .mrg_cfg_o        (mrg_cfg),
       .ghost_cfg_o      (ghost_cfg),
       .tnr_cfg_o        (tnr_cfg),

@@ -54,8 +54,7 @@ module tb_csr;
   inu_alloc_cfg_t alloc_cfg;
   logic [CfgSelN-1:0][CtxW-1:0] cfg_sel = '0;
   inu_cond_cfg_t cond_cfg;
-  inu_geom_cfg_t stg_rd_cfg;
-  inu_geom_cfg_t stg_join_cfg;
+  inu_geom_cfg_t stg_cfg;
   inu_mrg_cfg_t mrg_cfg;
   inu_ghost_cfg_t ghost_cfg;
   inu_tnr_cfg_t tnr_cfg;
@@ -103,8 +102,7 @@ module tb_csr;
       .alloc_cfg_o      (alloc_cfg),
       .cfg_sel_i        (cfg_sel),
       .cond_cfg_o       (cond_cfg),
-      .stg_rd_cfg_o     (stg_rd_cfg),
-      .stg_join_cfg_o   (stg_join_cfg),
+      .stg_cfg_o        (stg_cfg),
       .mrg_cfg_o        (mrg_cfg),
       .ghost_cfg_o      (ghost_cfg),
       .tnr_cfg_o        (tnr_cfg),
@@ -602,7 +600,7 @@ module tb_csr;
   function automatic view_t want_view(input int unsigned k, input inu_cfg_t c, input logic mark);
     case (k)
       CfgSelCond: return ViewW'(want_cond(c));
-      CfgSelStgRd, CfgSelStgJoin: return ViewW'(want_geom(c));
+      CfgSelStg: return ViewW'(want_geom(c));
       CfgSelMrg: return ViewW'(want_mrg(c));
       CfgSelGhost: return ViewW'(want_ghost(c));
       CfgSelTnr: return ViewW'(want_tnr(c, mark));
@@ -615,8 +613,7 @@ module tb_csr;
   function automatic view_t got_view(input int unsigned k);
     case (k)
       CfgSelCond: return ViewW'(cond_cfg);
-      CfgSelStgRd: return ViewW'(stg_rd_cfg);
-      CfgSelStgJoin: return ViewW'(stg_join_cfg);
+      CfgSelStg: return ViewW'(stg_cfg);
       CfgSelMrg: return ViewW'(mrg_cfg);
       CfgSelGhost: return ViewW'(ghost_cfg);
       CfgSelTnr: return ViewW'(tnr_cfg);
@@ -629,8 +626,7 @@ module tb_csr;
   function automatic string consumer_name(input int unsigned k);
     case (k)
       CfgSelCond: return "inu_rx conditioning";
-      CfgSelStgRd: return "inu_stg ring reader";
-      CfgSelStgJoin: return "inu_stg join";
+      CfgSelStg: return "inu_stg ring reader and join";
       CfgSelMrg: return "inu_mrg";
       CfgSelGhost: return "inu_mrg ghost table";
       CfgSelTnr: return "inu_tnr";

@@ -47,12 +47,9 @@ module tb_inu_stg;
   logic pair_ready;
   inu_err_evt_t err_evt;
   logic [ColW-1:0] sfifo_level;
-  logic [CtxW-1:0] rd_sel;
-  logic [CtxW-1:0] rd_sel_q;
-  inu_geom_cfg_t rd_cfg;
-  logic [CtxW-1:0] join_sel;
-  logic [CtxW-1:0] join_sel_q;
-  inu_geom_cfg_t join_cfg;
+  logic [CtxW-1:0] cfg_sel;
+  logic [CtxW-1:0] cfg_sel_q;
+  inu_geom_cfg_t geom_cfg;
 
   inu_stg #(
       .MAX_WIDTH  (MAX_WIDTH),
@@ -62,10 +59,8 @@ module tb_inu_stg;
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ring_base_i   (BurstAddrW'(RingBase)),
-      .rd_cfg_sel_o  (rd_sel),
-      .rd_cfg_i      (rd_cfg),
-      .join_cfg_sel_o(join_sel),
-      .join_cfg_i    (join_cfg),
+      .cfg_sel_o     (cfg_sel),
+      .cfg_i         (geom_cfg),
       .lng_valid_i   (lng_valid),
       .lng_i         (lng_beat),
       .lng_ready_o   (lng_ready),
@@ -94,19 +89,13 @@ module tb_inu_stg;
       .sfifo_level_o (sfifo_level)
   );
 
-  // SETTINGS SELECTS, registered as inu_csr does
+  // SETTINGS SELECT, registered as inu_csr does
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_sel_q   <= '0;
-      join_sel_q <= '0;
-    end else begin
-      rd_sel_q   <= rd_sel;
-      join_sel_q <= join_sel;
-    end
+    if (!rst_ni) cfg_sel_q <= '0;
+    else cfg_sel_q <= cfg_sel;
   end
 
-  assign rd_cfg   = geom_fields(ctx_cfg[rd_sel_q]);
-  assign join_cfg = geom_fields(ctx_cfg[join_sel_q]);
+  assign geom_cfg = geom_fields(ctx_cfg[cfg_sel_q]);
 
   // TEST KNOBS
   int p_idle;  // percent of idle input cycles
