@@ -72,6 +72,9 @@ Every pixel link after the join is valid/ready, carries one beat, and has regist
    * - ingress frame events to ``inu_stg``
      - ``inu_fev_t``
      - one event a cycle, applied before a beat of the same cycle. A long-frame event comes only with a long start of frame or with no long beat, and ``lng_abort`` only with a line's first beat, so ``inu_stg`` answers the long ready without them.
+   * - ingress short frame end to ``inu_stg``
+     - ``sht_end``, one bit from a register
+     - no ready. It comes in place of the beat of a short start of frame that ``inu_rx`` discards, never with a short beat, and ``inu_stg`` keeps it until the short FIFO has room.
    * - join to conditioning
      - ``inu_pair_beat_t``
      - valid/ready
@@ -113,12 +116,9 @@ Every consumer of settings gets its own fields of one context through a packed s
    * - ``inu_rx`` conditioning
      - ``inu_cond_cfg_t``
      - ``CfgSelCond``
-   * - ``inu_stg`` ring reader
+   * - ``inu_stg`` ring reader and join
      - ``inu_geom_cfg_t``
-     - ``CfgSelStgRd``
-   * - ``inu_stg`` join
-     - ``inu_geom_cfg_t``
-     - ``CfgSelStgJoin``
+     - ``CfgSelStg``
    * - ``inu_mrg``
      - ``inu_mrg_cfg_t``
      - ``CfgSelMrg``
@@ -143,7 +143,7 @@ A consumer points its select at a frame's context when that frame's first beat i
 
 ``inu_rx`` conditioning drains. Its input stage reads the black and clip levels and the next stage reads the knots, and a beat leaves either stage only when the struct shows its context. The select names the oldest beat that still reads settings, so a new frame's first beat waits in the input stage for two cycles while the last beat of the previous frame leaves the knot stage.
 
-The ring reader and the join of ``inu_stg`` read the geometry once, at the frame's start, into registers. Their selects follow the head of the short-frame queue one cycle ahead, so a frame start waits at most one cycle for its struct.
+The ring reader and the join of ``inu_stg`` read the geometry once, at the frame's start, into registers. Both start a frame at the head of the short-frame queue, so they share one select, which follows that head one cycle ahead, and a frame start waits at most one cycle for its struct.
 
 ``inu_mrg`` takes a second select for the ghost table, which its blend reads 17 registers behind the input, because the select costs four flip-flops where a copy would cost 144 and a drain about 17 cycles at every frame start. Its early fields are kept once, for stages 1 to 3, and a frame's first beat passes two front registers while they arrive, so it waits only behind a previous frame still in those stages, for at most two cycles. ``inu_stat`` never holds a beat, because it points its select at a start of frame as that beat passes the tap and reads settings in its second register, or already in its first for the later beats of the frame.
 
@@ -237,7 +237,7 @@ Every unit is laid out as its own top, with 880 ps of each cycle given to the lo
 Ingress and pairing
 -------------------
 
-``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. The context request of a short start of frame does not wait for the ready of the long beat in the same cycle. When that beat is the refused first beat of the long frame that the short frame would pair with, the short frame goes out absent with that lost frame's context instead of a new one. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent.
+``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. The context request of a short start of frame does not wait for the ready of the long beat in the same cycle. When that beat is the refused first beat of the long frame that the short frame would pair with, the short frame goes out absent with that lost frame's context instead of a new one. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent. A short start of frame that ``inu_rx`` discards (``ENABLE`` clear or no free context) still ends the short frame in progress, and ``inu_rx`` raises ``sht_end`` in its place once for each short frame it took, because the join would otherwise wait for a later start of frame.
 
 Stagger ring
 ------------
@@ -260,7 +260,7 @@ A freed slot is marked in a table and the free pointer passes marked slots in or
 
 Freeing a bad or released line with its writes in flight is safe because the slot is taken again only after every write of its previous line has been answered. The writer holds only a few lines that wait for write responses, because its 16 write tags, 4 buffered bursts and 4 lines in the packer bound them to a few dozen, against 128 slots. Ring writes share one ID, so a new line's writes are performed after the old ones. The bad bits name a slot by its index and the write-response pointer is compared modulo 256, and both rely on the same bound.
 
-The join pops a short beat only when the long beat for it is at the head of the read FIFO, or when the long line is known absent (not written and the long frame closed, a bad slot, or an unpaired frame). Line and frame structure at the join come from the start-of-line and start-of-frame markers in the short FIFO. A line that ends early is padded with its last beat. The last beat of a line is held until the next marker shows whether it ends the frame, unless it is line ``HEIGHT`` - 1. At the end of a frame the join releases the long entry and its unread slots.
+The join pops a short beat only when the long beat for it is at the head of the read FIFO, or when the long line is known absent (not written and the long frame closed, a bad slot, or an unpaired frame). Line and frame structure at the join come from the start-of-line and start-of-frame markers in the short FIFO. ``sht_end`` enters the FIFO as a start-of-frame marker without its start-of-line marker and without pixels. It ends the join's frame as a start of frame would and is then dropped, or is dropped at once between frames. Like a start of frame it may take the last FIFO entry. When even that entry is taken it waits in a register, and a short start of frame that arrives meanwhile ends the frame in its place. A line that ends early is padded with its last beat. The last beat of a line is held until the next marker shows whether it ends the frame, unless it is line ``HEIGHT`` - 1. At the end of a frame the join releases the long entry and its unread slots.
 
 Reference buffers
 -----------------

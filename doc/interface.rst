@@ -528,7 +528,7 @@ Each case below sets its error class on the frame named and counts that frame on
      - The frame is joined with the long exposure absent on every line. A long frame in progress that holds fewer than S lines is kept, so a later short start of frame can still pair with it. Such a frame is released as above once it passes S + 2 lines, or when the next long start of frame cuts it (then with ``GEOM_L`` as well).
    * - Start of frame with no free context
      - ``MISSING`` (interrupt, and the counter once for each start of frame refused)
-     - That exposure's frame is discarded.
+     - That exposure's frame is discarded. The start of frame still ends the frame in progress of its exposure, as one that arrives while ``ENABLE`` is clear does (see Configuration and shadowing). A short frame that it cuts is joined and sent without waiting for a later start of frame, and a long frame that it cuts is released with ``MISSING`` if it has no short partner yet.
    * - ``SLVERR`` or ``DECERR`` on a ring write
      - ``RING_ERR``
      - The long line is absent.

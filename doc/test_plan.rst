@@ -79,6 +79,9 @@ Features and cases
    * - Ring releases against a line start, another release, a held cut frame, a reset and write errors
      - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
+   * - Short frame ended by a short start of frame that is discarded, while ``ENABLE`` is clear or with every context held, cut mid-line or between lines, after a whole frame, without a long frame, as the last frame before the input stops, and with the short FIFO full
+     - ``enable_clear_cut_short``, ``unit/rx`` (the frame end expected from the testbench's own rule, on both exposures), ``discarded_sof_ends_frame`` and ``frame_end_waits_for_room`` in the ``inu_stg`` unit testbench
+     -
    * - Overflow of the short FIFO and recovery
      - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_long_sof_s2`` and ``overflow_long_sof_s0`` (a long frame dropped from its first beat, at stagger 2 and 0), ``overflow_long_rest_early`` (a long frame dropped from line 2 at stagger 8, still paired), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines. The frame must not leave before the next short start of frame, and every line of its long frame is written to the ring)
      - ``overflow_recovered``
