@@ -9,13 +9,6 @@ Targets
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60`` and ``bw_4k60_tnr``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
-Failing tests
--------------
-
-- ``enable_clear_cut_short`` fails at its poll after frame 2. Frame 1 is cut after 5 short lines and 11 beats, and frame 2's short start of frame arrives while ``ENABLE`` is clear. The interface note makes that start of frame end frame 1 (Configuration and shadowing), but frame 1 stops at the output after 105 of its 192 beats (the spatial filter is two lines behind), and ``FRAME_STATUS`` stays at one frame until the poll times out after 400,000 cycles. Without the poll (run outside the suite) frame 1 ends at cycle 6,118, 201 cycles after the next short start of frame, which is taken with ``ENABLE`` set, instead of after frame 2's short start of frame at cycle 3,023, and every beat, DRAM byte and counter matches the model. With ``ENABLE`` left clear the frame would never leave. A long start of frame that arrives while ``ENABLE`` is clear follows the note (``enable_clear_cut_long``, ``enable_clear_unpaired``). This is a hang of that frame's output for as long as ``ENABLE`` stays clear, so it holds back a release. A fix needs ``inu_rx`` to tell the join of ``inu_stg`` that the short frame has ended when it discards the start of frame, which changes both units and their layouts.
-
-- ``cut_no_context`` fails at its poll in frame 4. Frame 2 holds the output for 3,000 cycles, so that frames 1 to 3 hold every context when both starts of frame of frame 4 arrive (cycles 5,346 and 5,828, while frame 1's end of frame leaves at 6,667). Frame 3 is cut after 5 short lines and 11 beats by frame 4's short start of frame, which is refused. The interface note makes that start of frame end frame 3 (Configuration and shadowing, and Errors), but frame 3 stops at the output after 105 of its 192 beats, and ``FRAME_STATUS`` stays at three frames until the poll times out after 400,000 cycles. Without the poll (run outside the suite) frame 3 ends at cycle 13,143, 201 cycles after frame 5's short start of frame, which is taken, and every beat, DRAM byte and counter matches the model (``MISSING`` 2, ``GEOM_S`` 1). This is the hang of ``enable_clear_cut_short`` for a start of frame refused for want of a context. A long start of frame refused in the same way follows the note (``cut_no_context_long``).
-
 Layout and gate-level check
 ---------------------------
 
@@ -39,7 +32,6 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 - ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,186 flip-flops, 54,577 cells and 7,091 µm² or 18% of the standard-cell area. Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
 - ``inu_tnr`` takes 11,172 µm² (28%) with 11,791 flip-flops. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
 - ``inu_snr`` takes 10,684 µm² and 84,918 cells. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
-- The ring reader and the join of ``inu_stg`` each take a select and a geometry struct, although both always name the same context, so one select would do.
 
 Weaknesses
 ----------

@@ -9,9 +9,9 @@ module inu_stg_join
     input logic clk_i,
     input logic rst_ni,
 
-    // Settings of the context that cfg_sel_o named in the cycle before
-    output logic          [CtxW-1:0] cfg_sel_o,
-    input  inu_geom_cfg_t            cfg_i,
+    // settings of context cfg_ctx_i
+    input logic          [CtxW-1:0] cfg_ctx_i,
+    input inu_geom_cfg_t            cfg_i,
 
     // short FIFO head: sof, sol, two raw pixels
     input  logic              sht_valid_i,
@@ -21,7 +21,6 @@ module inu_stg_join
     // head of the short-frame queue
     input logic            head_valid_i,
     input logic [CtxW-1:0] head_ctx_i,
-    input logic [CtxW-1:0] head_ctx_next_i,
     input logic            head_paired_i,
 
     // ring reader
@@ -66,29 +65,13 @@ module inu_stg_join
   logic h_sof;
   logic h_sol;
   logic h_mark;
+  logic h_end;  // frame end marker of a discarded start of frame
   logic [BeatW-1:0] h_pix;
 
   assign {h_sof, h_sol, h_pix} = sht_i;
   assign h_mark = h_sof || h_sol;
+  assign h_end = h_sof && !h_sol;
   assign out_free = !out_full;
-
-  // SETTINGS SELECT
-  // The select follows the head of the short-frame queue, and a frame starts only once cfg_i
-  // shows its context (cfg_ctx_q, as inu_csr registers the select).
-  logic [CtxW-1:0] sel_q;
-  logic [CtxW-1:0] cfg_ctx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_q <= '0;
-      cfg_ctx_q <= '0;
-    end else begin
-      sel_q <= head_ctx_next_i;
-      cfg_ctx_q <= sel_q;
-    end
-  end
-
-  assign cfg_sel_o = sel_q;
 
   // BEAT DECISION
   logic start;
@@ -135,9 +118,9 @@ module inu_stg_join
     if (!frame_q) begin
       // between frames: wait for a start of frame, drop anything else
       if (sht_valid_i) begin
-        if (!h_sof) begin
+        if (!h_sof || h_end) begin
           drop = 1'b1;
-        end else if (head_valid_i && (cfg_ctx_q == head_ctx_i)) begin
+        end else if (head_valid_i && (cfg_ctx_i == head_ctx_i)) begin
           start = 1'b1;
         end
       end
@@ -277,7 +260,8 @@ module inu_stg_join
   // ASSERTIONS
   `INU_ASSERT_HOLD(pair_hold, pair_valid_o, pair_ready_i, pair_o)
   `INU_ASSERT(eof_on_eol, !(pair_valid_o && pair_o.eof && !pair_o.eol))
-  `INU_ASSERT(sof_has_frame, !(!frame_q && sht_valid_i && h_sof && !head_valid_i))
+  `INU_ASSERT(sof_has_frame, !(!frame_q && sht_valid_i && h_sof && !h_end && !head_valid_i))
+  `INU_ASSERT(end_never_joined, !(beat_go && h_end && !is_pad))
   `INU_ASSERT(long_pop_valid, !(lng_pop_o && !lng_valid_i))
   `INU_ASSERT(desc_pop_valid, !(desc_pop_o && !desc_valid_i))
   `INU_ASSERT(col_in_line, !frame_q || (col_q <= beats_q))
