@@ -13,14 +13,24 @@ JOBS ?= $(shell nproc)
 BUILDS := 3840_12_64 1280_10_8 4096_14_64 2686_13_37
 params = -GMAX_WIDTH=$(word 1,$(subst _, ,$(1))) -GIN_BITS=$(word 2,$(subst _, ,$(1))) -GMAX_STAGGER=$(word 3,$(subst _, ,$(1)))
 
-.PHONY: all lint elab test tiling coverage formal mutants synth pnr gls model clean
+.PHONY: all lint lint-verible elab test tiling coverage formal mutants synth pnr gls model clean
 
 all: lint elab test
 
 # Stand-in models of the ASAP7 macros, for the builds that map the RAM wrappers to macros
 MACRO_MODELS := syn/sim/fakeram_models.sv
 
-lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-macros-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-macros-,$(BUILDS)) lint-verible
+
+# Every RTL file as verible-verilog-format writes it, and verible-verilog-lint's default rules
+RTL_FILES = $(shell sed -n 's|^\(rtl/.*\.sv\)$$|\1|p' $(FLIST))
+
+lint-verible:
+	@echo "verible format and lint"
+	@status=0; for f in $(RTL_FILES); do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "$$f: not in Verible format"; status=1; }; \
+	done; exit $$status
+	verible-verilog-lint $(RTL_FILES)
 
 # The second Verilator run drops the assertions as synthesis does. Signals read only by
 # assertions are then unused, so that run waives UNUSEDSIGNAL; the first run checks them.

@@ -387,6 +387,12 @@ module inu_mrg
 
   assign mrg_valid_o = !out_empty;
 
+  // Read only by the assertions
+  logic met_sof;
+  logic [CtxW-1:0] met_ctx;
+  assign met_sof = advance && valid_met_q[MetricLat-2] && flags_met_q[MetricLat-2].sof;
+  assign met_ctx = flags_met_q[MetricLat-2].ctx;
+
   // ASSERTIONS
   `INU_ASSERT_KNOWN(lin_valid_known, lin_valid_i)
   `INU_ASSERT_KNOWN(mrg_ready_known, mrg_ready_i)
@@ -400,10 +406,7 @@ module inu_mrg
   `INU_ASSERT(frame_settings_stage1, valid1_q |-> ctx_index(in1_q.ctx) == cfg1_ctx_q)
   `INU_ASSERT(frame_settings_stage2, valid_met_q[0] |-> ctx_index(flags_met_q[0].ctx) == cfg1_ctx_q)
   `INU_ASSERT(frame_settings_stage3, valid_met_q[1] |-> ctx_index(flags_met_q[1].ctx) == cfg1_ctx_q)
-  `INU_ASSERT(
-      width_from_own_context,
-      advance && valid_met_q[MetricLat-2] && flags_met_q[MetricLat-2].sof |-> sel_seen_q == ctx_index(
-      flags_met_q[MetricLat-2].ctx))
+  `INU_ASSERT(width_from_own_context, met_sof |-> (sel_seen_q == ctx_index(met_ctx)))
   `INU_ASSERT(ghost_table_of_own_context, advance && valid_bl_q[0] |-> $past(ghost_sel_q)
                                           == ctx_index(flags_bl_q[0].ctx))
   `INU_ASSERT_HOLD(front_hold, front_valid_q[FrontN-1], front_go, front_q[FrontN-1])
