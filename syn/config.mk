@@ -60,4 +60,10 @@ export HOLD_MAX_PASSES = 40000
 export PLACE_DENSITY = 0.55
 # Pins sit one track apart to fit the perimeter of a die sized by its cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# The macro placer puts the small macros of inu_stg against the left edge, and the port buffers of
+# pins on that edge found no room between them in clock-tree synthesis (DPL-0036), so its pins
+# take the other three edges.
+ifeq ($(UNIT),inu_stg)
+export PLACE_PINS_ARGS += -exclude left:*
+endif
 export PRE_IO_PLACEMENT_TCL = $(REPO_ROOT)/syn/io_clock.tcl
