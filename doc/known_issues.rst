@@ -61,6 +61,7 @@ Weaknesses
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
 - The context budget of the interface note (Configuration and shadowing) is an upper bound, and output stalls between its limit and the stall of ``ctx_stall_past`` may or may not lose a frame, depending on latency. No case runs them (verification note, Context budget cases).
-- A start of frame that finds no free context cuts a short frame in ``cut_no_context`` and a long frame with a partner in ``cut_no_context_long``. No case cuts a long frame without a partner with such a start of frame, or has an ``APPLY`` pending when one is refused, so neither the release of that long frame nor an ``APPLY`` left pending by a refused start of frame is run at the top level. The model self-test runs the release. The read of the cut frame's error classes in ``cut_no_context`` comes after its poll and has not passed on the current RTL.
+- Starts of frame that find no free context cut a short frame in ``cut_no_context`` and ``cut_no_context_mixed``, a long frame with a partner in ``cut_no_context_long`` and an open long frame in ``cut_open_long_refused``. No case of the suite has an ``APPLY`` pending when a start of frame is refused; only random cases of the frame start and end campaign ran that (verification note, Stress runs).
+- The context budget of the interface note counts one context a frame period. A frame without a long exposure takes a context of its own, and a long frame cut in the middle of a line holds its context, and those of the short frames queued behind it, until the next long start of frame. Traffic with a few such frames in a row loses frames with short stalls or none, which 66 random cases of the frame start and end campaign did (verification note, Stress runs). The model follows such a loss only where the case names it.
 - ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.
 - Test fault 1 of the ring message model (a skipped bad line 0, then a frame cut while line 1 is half read) has no test of its own. ``cut_half_read`` of the ``inu_stg`` unit testbench cuts a frame while a line is half read, but skips no bad line before it (model check note, Counterexamples).

@@ -258,7 +258,7 @@ Verification
      - met
    * - Corner case: a frame cut short, then a good one.
      - Interface: Errors
-     - ``cut_frame``, ``cut_3840``, ``tnr_cut_ref_rows``, ``cut_no_context_long``, ``cut_no_context``, cover points ``frame_cut_then_good`` and ``snr_flush_cut``.
+     - ``cut_frame``, ``cut_3840``, ``tnr_cut_ref_rows``, ``cut_no_context_long``, ``cut_no_context``, ``cut_no_context_mixed``, ``enable_clear_cut_dense``, cover points ``frame_cut_then_good`` and ``snr_flush_cut``.
      -
      - met
    * - Corner case: ``SLVERR`` on a reference read.

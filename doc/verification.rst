@@ -171,6 +171,23 @@ Before the release we ran the top-level cases again outside the suite, with new 
 
 The overflow campaign ran 4,298 random cases on the default build, with the seed and settings of each recorded and the script not committed. They covered dense timing with and without overlap, widths of 64 to 256 pixels, heights 8 to 16, stagger 0 to 8, the temporal and spatial filters on and off, the memory at 60 to 95% with latencies of 200 to 600 cycles, and output stalls of up to 512 cycles. Some had one frame with the memory at 5 to 40% or an output stall of 4,000 to 12,000 cycles. Of these, 1,855 had 64-pixel lines, the temporal filter on, 1 µs and the memory at 85 to 95%. A case that passed its plain run had no overflow, and every other case ran twice as an overflow case with every frame allowed to overflow. In all, 476 cases overflowed, all in long lines, because the short FIFO does not fill at these frame sizes. With the memory steady, 201 of the 202 that overflowed had the temporal filter on, whose reference rows add a write burst and at least one read burst to every line. Nine cases failed. Two showed rules that the Overflow section of the interface note did not state, for a long frame that loses its first beat and one that loses the rest of its lines below the stagger. Both are now stated and followed by the model, and ``overflow_long_sof_s2``, ``overflow_long_sof_s0`` and ``overflow_long_rest_early`` run them. The other seven lost a frame for want of a context at the 1,300-cycle period, three of them with a 600-cycle latency, where the memory is too slow for the context budget, and each passed, counters included, once the case named the lost frame. No other departure and no hang was seen.
 
+The frame start and end campaign ran on the block in which a discarded short start of frame ends the short frame in progress. It ran 5,025 random cases, 4,925 on the default build and 100 on (1280, 10, 8), with the seed and settings of each recorded and the script not committed. The seeds were 1,000 to 13,343 and 30,000 to 30,888 for cases of random events and 1,000 to 1,029, 5,000 to 5,039, 20,000 to 20,075 and 40,000 to 40,535 for cases of refused starts of frame. The random cases combined these events on back-to-back frames of 64 to 128 pixels, 8 to 16 lines and stagger 0 to 4, with blank, dense or 150- to 300-cycle line timing and both filters on and off:
+
+- ``ENABLE`` cleared before the long start of frame, between the two starts of frame or in the middle of a frame, and set again before either start of frame or after a frame.
+- Frames cut at a random line and beat in either exposure, missing long or short frames and missing lines.
+- Settings applied at random frames, some between the two starts of frame of the frame before.
+- Output stalls of up to 400 cycles, and in 889 cases the output ready in 75 to 95% of the cycles.
+
+In the other cases an output stall of 2,600 to 3,400 cycles at the 1,300-cycle period made both starts of frame of the next frame but one find every context held, as the case named, after a short frame cut at a random line and beat or a long frame cut short. In some of them ``ENABLE`` was clear at one start of that pair instead. Every case compares every output beat, DRAM byte and counter. Each short frame cut by a discarded start of frame is followed by a poll that it has left, before any later start of frame is taken. In all, the cases sent 34,283 output frames in 133 M cycles. A discarded start of frame cut 3,240 short frames (2,850 while ``ENABLE`` was clear and 390 refused for want of a context), 3,159 of them with that poll, and 710 long frames, and 1,079 starts of frame were refused.
+
+No departure of the block from the interface note was found, and nothing hung. 79 random cases failed, and each passed, counters included, once the case named what the model cannot know:
+
+- In 64, starts of frame refused for want of a context without a stall past the context budget. A frame without a long exposure takes a context of its own, and a long frame cut in the middle of a line holds its context and those of the short frames queued behind it until the next long start of frame, so a few such frames in a row hold all three contexts. The budget of the interface note counts one context a frame period and does not cover them.
+- In 11, the rest of a long frame dropped by an overflow, and in 2 more such a drop and a refused start of frame. All were on dense 64-pixel lines at 1 µs, 12 of them with the temporal filter on, as in the overflow campaign. In 11 of them the long exposure arrived alone at one beat a cycle when the drop came, because its short frame had been cut, discarded or left out.
+- In 2, the case itself was wrong. It wrote new settings while an ``APPLY`` was still pending, because every start of frame since had been discarded, and the poll for ``APPLY`` waited until it timed out.
+
+We ran 70 of these cases on a copy of the block from before the change. The 42 in which a discarded start of frame cut a short frame timed out at that poll, and the other 28 passed. ``enable_clear_cut_dense``, ``cut_no_context_mixed`` and ``cut_open_long_refused`` come from the campaign. The first two time out on that copy, and ``cut_open_long_refused``, in which a refused long start of frame ends a long frame left open behind two frames without a long exposure, passes on both.
+
 Macro tilings
 -------------
 
