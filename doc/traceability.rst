@@ -359,9 +359,9 @@ Deliverable
      - met
    * - Hand-written RTL formatted with Verible, one module per file, split past about 600 lines of logic, one port or statement per line, ports connected by name, named widths, fields and states, control state reset, RAMs and synchronizers behind wrappers, assertions in each module, no divide operator on signals and no loop that searches a RAM.
      - none
-     - ``make lint`` and ``make elab``. For this table, ``verible-verilog-format --verify`` on every RTL file, a count of modules and assertions per file, and a search for ``/`` and ``%``, which occur only in constants. No make target checks the format, and nothing checks for a loop that searches a RAM.
+     - ``make lint`` runs ``verible-verilog-format --verify`` and ``verible-verilog-lint`` with its default rules on every RTL file, and ``make lint`` and ``make elab`` the rest of the language checks. For this table, a count of modules and assertions per file and a search for ``/`` and ``%``, which occur only in constants. Nothing checks for a loop that searches a RAM.
      -
-     - partly met. ``inu_stg_queue.sv`` differs from the Verible format in the line breaks of four assertions, and 10 of 46 modules have no assertion (``inu_top``, ``inu_rx``, ``inu_mrg_blend``, ``inu_mrg_metric``, ``inu_log2q``, ``inu_rst_sync`` and the four RAM modules)
+     - met. All 51 modules carry assertions, and every RTL file is in the Verible format with no lint finding.
 
 Design review
 -------------

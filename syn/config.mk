@@ -58,6 +58,12 @@ override export PLATFORM_TCL = $(REPO_ROOT)/syn/platform.tcl
 export HOLD_BUFFER_PERCENT = 60
 export HOLD_MAX_PASSES = 40000
 export PLACE_DENSITY = 0.55
+# At 44% and this density the first pass of detailed routing of inu_csr, whose selects are
+# dense multiplexers, left 13,889 violations, so inu_csr spreads its cells.
+ifeq ($(UNIT),inu_csr)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.40
+endif
 # Pins sit one track apart to fit the perimeter of a die sized by its cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # The macro placer puts the small macros of inu_stg against the left edge, and the port buffers of
