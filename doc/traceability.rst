@@ -3,7 +3,7 @@ Requirements traceability
 
 Every requirement of the block is listed below with the part of the specification that makes it precise, the checks that cover it and the figure those checks measured. A test case name refers to ``dv/tests/cases`` and runs under ``make test``. A name of the form ``unit/...`` is a unit testbench of ``dv/unit`` and also runs under ``make test``. Cover points are those of the test plan, counted by ``make coverage``.
 
-A row is met only where a check that can fail covers it and that check is in the suite. A row that is partly covered says what is missing. Figures of ``make synth``, ``make coverage``, ``make formal``, ``make mutants``, ``make model`` and ``make gls`` are those of the results table in the README and were not measured again for this table. The figures of ``noise_tnr``, ``accuracy``, ``cut_3840``, ``bw_4k60``, ``bw_4k60_tnr`` and ``bw_3840_dense`` were measured again by the test runner of ``make test`` and agree with the README and the design review.
+A row is met only where a check that can fail covers it and that check is in the suite. A row that is partly covered says what is missing. Figures of ``make synth`` and ``make gls`` are from their latest runs, on the present RTL. Figures of ``make coverage``, ``make formal``, ``make mutants`` and ``make model`` are those of the results table in the README and were not measured again for this table. The coverage, formal and mutant figures come from the last ``.ci/run``, which ran on an earlier RTL, before the partitions of ``inu_snr`` and ``inu_tnr``, the one settings select of ``inu_stg`` and the frame end that a discarded short start of frame sends. The figures of ``noise_tnr``, ``accuracy``, ``cut_3840``, ``bw_4k60``, ``bw_4k60_tnr`` and ``bw_3840_dense`` were measured again by the test runner of ``make test`` on that earlier RTL and agree with the README and the design review.
 
 Function
 --------
@@ -125,7 +125,7 @@ Function
    * - One 450 MHz clock for pixels, AXI and APB.
      - Architecture
      - ``make synth`` (slow corner, before placement). ``make pnr`` for the layout.
-     - +453.2 ps setup slack after synthesis, data pins only (``make synth``)
+     - +457.3 ps setup slack after synthesis, data pins only (``make synth``)
      - met after synthesis. The status after layout is that of the layout row under Sign-off (README: Layout)
 
 Builds
@@ -166,7 +166,7 @@ Targets
    * - Line storage of at most 640 kbit of SRAM and flops at 3840, reported by ``make synth``.
      - Architecture: Storage budget
      - ``make synth``, which fails above 640 kbit.
-     - 502.0 kbit (``make synth``)
+     - 502.1 kbit (``make synth``)
      - met
    * - No input overflow at 12 bits and 4K60 line timing, with 1 µs read latency and random stalls that hold the memory to 75% of its peak.
      - Interface: Input stream
@@ -292,18 +292,18 @@ Sign-off
    * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
      - Test plan: Code coverage
      - ``make coverage``, which fails below 90% or on a missed cover point. ``dv/coverage_waivers.txt`` holds no waiver.
-     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 16 of 16 RTL cover statements (``make coverage``)
-     - met
+     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 16 of 16 RTL cover statements (``make coverage``, earlier RTL)
+     - met on the earlier RTL. The present RTL has 17 cover statements, and ``make coverage`` has not been run on it
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification
      - ``make formal``.
-     - unbounded for ``inu_fifo``, ``inu_csr_ctx``, ``inu_mem`` and ``inu_stg_queue``
-     - met, with the limits of the formal note
+     - unbounded for ``inu_fifo``, ``inu_csr_ctx``, ``inu_mem`` and ``inu_stg_queue``, 23 of 23 jobs (``make formal``, earlier RTL)
+     - met, with the limits of the formal note. Of the proved modules only the package has changed since
    * - 30 one-line mutants, each killed or proved equivalent, at most two waived.
      - Mutants
      - ``make mutants``.
-     - 25 killed, 4 equivalent, 1 waived (``make mutants``)
-     - met
+     - 25 killed, 4 equivalent, 1 waived (``make mutants``, earlier RTL)
+     - met on the earlier RTL. Rows 1, 3, 5, 7, 16 to 19, 24, 26 and 27 lie in files that have changed since, and the notes record no run of them since
    * - Model check of the ring and reference ordering.
      - Model check of the memory ordering rules
      - ``make model``, outside CI. Its counterexamples run as ``ring_full_start``, ``release_reuse`` and ``cut_half_read`` of ``unit/stg``, and as ``tnr_static`` and section ``r1`` of ``unit/tnr``.
@@ -312,7 +312,7 @@ Sign-off
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
      - ``make pnr``.
-     - ``inu_mem``, ``inu_rx``, ``inu_stg`` and ``inu_stat`` routed with 0 DRC violations and setup and hold met at WC and BC, ``inu_mem``, ``inu_rx`` and ``inu_stat`` also with their reset timed. ``inu_mrg`` routed, hold -8.5 ps at BC after two attempts. ``inu_csr`` met setup and hold after global routing and did not finish detailed routing. ``inu_snr`` and ``inu_tnr`` not routed for memory
+     - ``inu_mem``, ``inu_rx``, ``inu_stg`` and ``inu_stat`` routed with 0 DRC violations and setup and hold met at WC and BC, ``inu_mem``, ``inu_rx`` and ``inu_stat`` also with their reset timed. ``inu_mrg`` routed, hold -8.5 ps at BC after two attempts. ``inu_csr`` met setup and hold after global routing and did not finish detailed routing. ``inu_snr`` and ``inu_tnr`` not routed for memory. The RTL of ``inu_rx``, ``inu_stg`` and ``inu_csr`` has changed since their runs, and no layout of the partitions of ``inu_snr`` and ``inu_tnr`` is recorded
      - missed (README: Layout, and Known issues)
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
      - README: Measured results
@@ -327,8 +327,8 @@ Sign-off
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 1,366 s on two cores with the other cores loaded
-     - met
+     - 1,366 s on two cores with the other cores loaded (earlier RTL, six top-level cases fewer than now)
+     - met on the earlier RTL, not timed on the present one
    * - A release has every feature and no known data corruption or hang.
      - Known issues
      - ``release_reuse`` and the other release cases of ``unit/stg``, the ``release_unpaired_*`` top-level cases and the ring reader model of ``make model`` for the release of slots, which was the last known hang. ``tnr_odd_height`` for the reference row clamp at an odd ``HEIGHT``, the last known corruption, found by the stress runs outside the suite (verification note, Stress runs).
@@ -435,7 +435,7 @@ Gaps
 
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - The longest bandwidth run, ``bw_4k60_tnr``, is six frames of 64 lines, not full-height frames, and ``bw_3840_dense`` reads the reference in only one of its two frames of 24 lines.
-- Build parameters are tested at the ends of their ranges and at the default, not in between.
+- Build parameters are tested at the ends of their ranges, at the default and at one build in between, (2686, 13, 37).
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in ``unit/csr``, because the short FIFO level is not visible at the ports.
 - The DRAM layout checker matches a reference read against every filtered frame since reset rather than the frame in progress.
 
