@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through the plan. A second review of the plan added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the plan alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
+The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
 
 First review
 ------------
@@ -154,11 +154,11 @@ We reviewed the settings distribution (architecture note, Settings distribution)
      - Severity
      - Fix
      - Covered by
-   * - U1. A frame cut in the middle of a line, at the join. Frame f has ``WIDTH`` 128 (64 beats a line) and is cut after 10 beats of line 3, and f+1 committed ``WIDTH`` 64 at its long start of frame. The join learns that line 3 ended early from the start-of-frame marker of f+1 at the head of the short FIFO, which is the plan's moment to point the select at f+1. Two cycles later the struct shows ``WIDTH`` 64, and line 3 of f is padded to 32 beats instead of 64. With the widths the other way round a line of 32 beats is padded to 64. Every unit behind the join then sees a line of the wrong length.
+   * - U1. A frame cut in the middle of a line, at the join. Frame f has ``WIDTH`` 128 (64 beats a line) and is cut after 10 beats of line 3, and f+1 committed ``WIDTH`` 64 at its long start of frame. The join learns that line 3 ended early from the start-of-frame marker of f+1 at the head of the short FIFO, which is the moment at which the reviewed draft pointed the select at f+1. Two cycles later the struct shows ``WIDTH`` 64, and line 3 of f is padded to 32 beats instead of 64. With the widths the other way round a line of 32 beats is padded to 64. Every unit behind the join then sees a line of the wrong length.
      - high
      - A unit moves its select when the next frame's first beat is at its input and it owes the previous frame no further beat (padding done, held last beat released). The architecture note gives this trigger instead of the arrival of the first beat.
      - ``cut_width_change``: 15 frames on dense timing with a read latency of 1 µs. Ten are cut in mid-line (eight on the short exposure, 1 to 100 beats into the line, and two on the long one), and each cut is followed by a frame whose ``WIDTH`` is halved or doubled by ``APPLY`` (64, 128 and 256), with the spatial filter off and on, compared exactly. ``cut_frame`` cuts in mid-line only at one width.
-   * - U2. The spatial filter's table against the flush. Frames of 64x8 reach ``inu_snr`` back to back from a backlog, with ``SNR_RW`` changed on every frame. The last input beat of frame f is taken in cycle c, and the two flush rows of f leave in cycles c+1 to c+64 at the earliest. The first beat of f+1 is at the input in c+1 and its struct shows f+1 from c+3, when the plan builds the table. A single table is rewritten while the flush windows of f read it, so rows 6 and 7 of f get a mix of both frames' weights. The flush also reads f's scales and knee, which the struct no longer shows. If f+1 has ``SNR_EN`` 0, its first beat passes in c+3, ahead of about 60 flush beats of f, and the output leaves raster order.
+   * - U2. The spatial filter's table against the flush. Frames of 64x8 reach ``inu_snr`` back to back from a backlog, with ``SNR_RW`` changed on every frame. The last input beat of frame f is taken in cycle c, and the two flush rows of f leave in cycles c+1 to c+64 at the earliest. The first beat of f+1 is at the input in c+1 and its struct shows f+1 from c+3, when the reviewed draft built the table. A single table is rewritten while the flush windows of f read it, so rows 6 and 7 of f get a mix of both frames' weights. The flush also reads f's scales and knee, which the struct no longer shows. If f+1 has ``SNR_EN`` 0, its first beat passes in c+3, ahead of about 60 flush beats of f, and the output leaves raster order.
      - high
      - The fix taken is a drain instead of two tables. ``inu_snr`` takes the next frame's first beat only after the previous frame's last filtered beat has left, then builds the one table in 51 cycles, and the first window of a frame reads it no earlier than 74 cycles after the first beat at the smallest ``WIDTH`` of 64 (assertion ``table_ready_at_use``). A frame with ``SNR_EN`` 0 waits behind the flush the same way. A second table would have cost 392 flip-flops.
      - ``snr_weights_b2b``: ten back-to-back frames on dense timing with ``SNR_SW`` and ``SNR_RW`` changed on each (all-zero and all-255 weights among them), two ``GREEN_ODD`` changes, heights 8 to 10, one width of 66 and one ``SNR_SCALE_LO`` change. The ``inu_snr`` unit test changes the weights in every frame.
@@ -170,10 +170,10 @@ We reviewed the settings distribution (architecture note, Settings distribution)
      - high
      - Neither stage reads the struct after the switch. The ring reader works on one line at a time and issues every burst of a line before it decides the next, so it reads the next frame's geometry (once, into registers) only after the last burst of the previous frame. The reference writer of ``inu_tnr`` latches its burst address and buffer at the frame's first code, and ``inu_tnr`` moves its select only once its blend pipeline and reference reader have drained.
      - ``width_change_ring`` (reader, 256 to 128 and back at stagger 64). ``ref_settings_b2b``: eight back-to-back frames of 256x8 and 128x8 in turn with the temporal filter on, both ``REF_BASE_A`` and ``REF_BASE_B`` changed on each, read latency and write responses at 1 µs, then four 128x8 frames that move the base of the buffer they write and keep the one they read, so that they filter. The DRAM layout checker checks every reference write and read, and the output is compared exactly. ``tnr_settings_b2b`` brings frames with another compander to ``inu_tnr`` while the last pixels of the frame before are still in its blend pipeline.
-   * - U5. ``inu_stat`` is a tap without a ready, so it cannot hold the first beat as the plan asks. Its select shows f+1 two cycles after the beat appears at the merge output, which is in time only because ``inu_tnr`` holds the same beat for its own select. The tap's pipeline also applies f's last updates for up to six cycles after f's end of frame, while the struct already shows f+1 (stats with ``HIST_OFFSET``, ``ZONE_W`` and ``GREEN_ODD`` changed on back-to-back frames).
+   * - U5. ``inu_stat`` is a tap without a ready, so it cannot hold the first beat as the reviewed draft asked. Its select shows f+1 two cycles after the beat appears at the merge output, which is in time only because ``inu_tnr`` holds the same beat for its own select. The tap's pipeline also applies f's last updates for up to six cycles after f's end of frame, while the struct already shows f+1 (stats with ``HIST_OFFSET``, ``ZONE_W`` and ``GREEN_ODD`` changed on back-to-back frames).
      - medium
      - The architecture note states that ``inu_stat`` relies on the hold of ``inu_tnr``, and that no stage of the tap past the second reads the struct. Fields needed later travel with the beat.
-     - ``stats_settings_b2b``: nine 64x24 frames on dense timing with the output ready in 65% of the cycles, ``HIST_OFFSET``, ``ZONE_W``, ``ZONE_H`` and ``GREEN_ODD`` changed on each, and every bank compared during the next frame (every zone and every bin that holds a count). Five frames come without a long exposure, so they need no ring read and queue at the join right behind the frame before. On the RTL before the change the first output beat of such a frame still leaves 44 to 54 cycles after the previous end of frame, and that of a frame with a long exposure 350 to 600 cycles after, so the case may not reach the six-cycle window there. Assertions ``beat_settings_own`` and ``pixel_settings_own`` of ``inu_stat``.
+     - ``stats_settings_b2b``: nine 64x24 frames on dense timing with the output ready in 65% of the cycles, ``HIST_OFFSET``, ``ZONE_W``, ``ZONE_H`` and ``GREEN_ODD`` changed on each, and every bank compared during the next frame (every zone and every bin that holds a count). Five frames come without a long exposure, so they need no ring read and queue at the join right behind the frame before. On the RTL before the change the first output beat of such a frame still left 44 to 54 cycles after the previous end of frame, and that of a frame with a long exposure 350 to 600 cycles after (from a run of the case, a figure that no make target reports), so the case may not reach the six-cycle window there. Assertions ``beat_settings_own`` and ``pixel_settings_own`` of ``inu_stat``.
    * - U6. The ingress geometry of a paired short frame. At stagger 2 the long start of frame of f takes context 1 with ``WIDTH`` 128. Firmware then writes ``WIDTH`` 64 and ``APPLY``, and two lines later the short start of frame of f pairs without a grant. The grant port now shows the pending set, because ``APPLY`` is set. An ingress that latches the short frame's geometry from that port, as "once for the short one" reads, ends every short line at beat 32 with ``GEOM_S`` while the frame's context says 128.
      - medium
      - A paired short frame copies the long frame's latched width, height and stagger. Only a short frame without partner latches from its grant.
@@ -181,7 +181,7 @@ We reviewed the settings distribution (architecture note, Settings distribution)
    * - U7. The context hold budget. The interface note (Configuration and shadowing) holds a context for the period P plus about 2,600 cycles, and three contexts cover P when P + 2,600 is at most 3P, so 1,300 cycles has no margin. Every consumer on the path to the first reference read now waits two cycles for its struct at a frame start (join, conditioning, merge, temporal filter), which is 8 cycles and a minimum spacing of 1,304. Each unit that drains adds its depth, and the temporal filter alone is deeper than its 15-stage square roots. At stagger 64 a frame has at least 67 lines, or 4,288 port cycles at 64 pixels, so the minimum spacing cannot occur there.
      - medium
      - The interface note (Configuration and shadowing) now gives the hold as the frame period plus the stagger's lines, two output lines, three memory round trips and the output stall that the frame sees, with a reserve of 50 cycles for the frame-start stalls of the units, and limits the output stall at the 1,300-cycle minimum period accordingly.
-     - ``ctx_stall_limit`` (stalls at the stated limit on every third frame at the 1,300-cycle period, every frame delivered) and ``ctx_stall_past`` (a stall past it loses the stated frame and counts ``MISSING``). The hold at 64x8 was measured at about 2,630 cycles against the 3,900 that three periods give.
+     - ``ctx_stall_limit`` (stalls at the stated limit on every third frame at the 1,300-cycle period, every frame delivered) and ``ctx_stall_past`` (a stall past it loses the stated frame and counts ``MISSING``). The hold at 64x8 was about 2,630 cycles in a run of ``ctx_stall_limit``, against the 3,900 that three periods give. No make target reports the hold.
    * - U8. A consumer that accepts the first beat once its own select names the beat's context. The beat appears in cycle c and the consumer's select shows f+1 in c+1, but the select register of ``inu_csr`` loads only at the end of c+1, so the beat taken in c+1 uses f's struct (``RATIO`` changed on every frame scales f+1's first beat by f's ratio).
      - medium
      - The consumer waits until a copy of its select delayed by one cycle names the context, which is the register that ``inu_csr`` holds. The architecture note gives the wait as two cycles from the beat's arrival.
@@ -190,7 +190,7 @@ We reviewed the settings distribution (architecture note, Settings distribution)
      - low
      - Both select registers of every consumer reset to 0, so that the structs show the defaults of context 0 from the first cycle after reset.
      - ``reset_mid_frame``, ``snr_weights_sparse`` (a reset in mid-frame followed by frames with new weights) and the gate-level check that every control output is known after reset.
-   * - U10. The plan says that a consumer reads its struct straight from the port and keeps no copy. The temporal filter must still keep, per reference buffer, the ``WIDTH``, ``HEIGHT``, base and compander it was written with. Read literally, the rule decodes the reference with the current frame's compander, which is fault R3 again.
+   * - U10. The reviewed draft said that a consumer reads its struct straight from the port and keeps no copy. The temporal filter must still keep, per reference buffer, the ``WIDTH``, ``HEIGHT``, base and compander it was written with. Read literally, the rule decodes the reference with the current frame's compander, which is fault R3 again.
      - low
      - The architecture note names the buffer record as a copy, taken from the struct while it names the writing frame.
      - ``comp_change``, ``width_change`` and ``tnr_bypass``.
