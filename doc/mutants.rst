@@ -193,11 +193,11 @@ Equivalence proofs
 Every proof is an eqy file in ``dv/mutants/eqy/``, named after its row. It reads the module that holds the fault, from the original tree as gold and from the mutant copy as gate (``@GOLD@`` and ``@GATE@`` stand for the two tree roots). The script writes the file with both roots filled in to ``build/mutants/eqy/`` and runs it there. Only ``DONE (PASS, rc=0)`` counts. A failed, unknown or timed-out partition fails the row.
 
 - Row 2 (inu_rx_exposure). ``past_eol_q`` is read only together with ``in_line_q``, and every cycle that sets ``in_line_q`` also writes ``past_eol_q``, so its reset value never reaches an output. Because the equivalence rests on that invariant, ``past_eol_q``, ``in_line_q`` and their next-state nets are left out of the matching. One partition then holds both registers of both designs. The sat strategy (induction at depth 5) proves it and every other partition. An sby strategy with ``abc pdr`` follows as a fallback for a partition that induction cannot close, and was the only strategy of this file before. It proves every partition as well, in about half again the time.
-- Row 18 (inu_snr). At ``t - y + 4`` equal to 4 both branches of the clamp give 4. The submodules of inu_snr are the same text in both designs and are black boxes, which keeps the proof to the top module. The sat strategy proves it in well under a minute.
+- Row 18 (inu_snr_front). At ``t - y + 4`` equal to 4 both branches of the clamp give 4. The submodules of inu_snr_front are the same text in both designs and are black boxes, which keeps the proof to that module. The sat strategy proves it in well under a minute.
 - Row 26 (inu_csr). ``zone_q`` is read only in the ``ST_STAT`` state of the APB sequencer, and every step into ``ST_STAT`` loads it, so its reset value never reaches an output. As for row 2, ``zone_q``, ``state_q`` and their next-state nets leave the matching, so that one partition holds both registers of both designs, and the submodules are black boxes. The sat strategy proves every partition in 19 s. Run on a copy that also loads ``zone_q`` from the histogram decode instead of the zone decode, the file reports ``div_start``, ``prdata_d`` and ``pready_d`` as not equivalent.
 - Row 27 (inu_tnr). ``rd_take`` feeds only the ``reads_inside_read_buffer`` assertion. The RTL is read without ``SYNTHESIS``, so the mutated net is elaborated. Yosys drops concurrent assertions on reading, the net then drives nothing, and the sat strategy proves equality, with the submodules as black boxes.
 
-We checked that the setups can fail. The row 18 file run on the mutant of row 17 (``step_flush``, same module) reports the ``step_flush`` partition as not equivalent. The row 2 file run on a copy where the reset value of ``in_line_q`` is 1 instead fails on ``cnt_next`` and ``abort_d``.
+We checked that the setups can fail, outside ``make mutants``. Run on the mutant of row 17 (``step_flush``, same module), the row 18 file reported the ``step_flush`` partition as not equivalent, when it still read the whole of inu_snr. The row 2 file run on a copy where the reset value of ``in_line_q`` is 1 instead fails on ``cnt_next`` and ``abort_d``.
 
 Waiver
 ------
@@ -207,7 +207,7 @@ Row 16 (``s0_valid_q`` reset to 1 in inu_snr) is waived. After reset the mutant 
 Run
 ---
 
-``make mutants`` ran all 30 rows as part of ``.ci/run`` on two cores and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. The README gives the time of this step in the last ``.ci/run``, most of which goes to the eqy proofs and the builds of the copies.
+``make mutants`` ran all 30 rows as part of ``.ci/run`` on two cores and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. That run was made before the spatial and temporal filters were split into partitions, before ``inu_stg`` took one settings select and before a discarded short start of frame ended the short frame in progress. Rows 1, 3, 5, 7, 16 to 19, 24, 26 and 27 lie in files that have changed since (rows 16 to 18 now in ``inu_snr_front`` and row 27 in ``inu_tnr_ctrl``), and no run of them on the present RTL is recorded. The README gives the time of this step in the last ``.ci/run``, most of which goes to the eqy proofs and the builds of the copies.
 
 Row 8 was proved equivalent in earlier runs, because ``read_once_q`` then fed only the ``line_read_once`` assertion. The reader assertions of the ring-queue contract now read it too, and ``unit/stg`` kills the mutant with ``return_of_line_in_read``, so its verdict and eqy file were removed. The full run above has that verdict. Note that row 8 changes a register of the simulation-only code of ``inu_stg_queue``, which synthesis never sees, so its kill shows that the assertions read that register, not that the testbench catches a fault of the design.
 
