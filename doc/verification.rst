@@ -70,7 +70,7 @@ The scoreboard drives ``m_axis_tready_i`` from the ``S``, ``T`` and ``H`` lines 
 
 In every case the scoreboard also checks the handshake. A beat that is offered while TREADY is low must be offered again in the next cycle, with TVALID high and the same TDATA, TUSER and TLAST. A change fails the case with the cycle, the beat as first offered and what the next cycle showed. A reset ends the check, and it starts afresh after the reset. The concurrent assertion ``a_out_hold`` states the same rule and fails in the same cycle, without the values. The log counts the cycles in which a beat waited, those in which an end-of-frame beat waited, and the write error responses that arrived while an end-of-frame beat waited (a ``cover:`` line), and it notes every write error response with its cycle.
 
-A reference write error is the only error that can be recorded after a frame's end-of-frame beat is first offered (interface note, Output stream), and ``ref_werr_eof_hold`` makes one arrive while that beat waits. Frame 1 of five 64 x 8 frames with the temporal filter on gets ``SLVERR`` on the write of its last reference row, write responses take 250 cycles, and the output is held for 500 cycles from the beat before that frame's end of frame. The end-of-frame beat was first offered in cycle 6,929 and the error response arrived in cycle 7,204, and the case fails unless an error response arrives while an end-of-frame beat waits. The frame error bit of that beat is ``x`` in the expectation, because the order of the two is free. We ran the case on a copy with the top as it was before the bit was held, and both the check and ``a_out_hold`` failed it. The beat was offered with user 2 and showed user 6 from cycle 7,209, five cycles after the error response.
+A reference write error is the only error that can be recorded after a frame's end-of-frame beat is first offered (interface note, Output stream), and ``ref_werr_eof_hold`` makes one arrive while that beat waits. Frame 1 of five 64 x 8 frames with the temporal filter on gets ``SLVERR`` on the write of its last reference row, write responses take 250 cycles, and the output is held for 500 cycles from the beat before that frame's end of frame. In ``make test`` the end-of-frame beat was first offered in cycle 6,929 and the error response arrived in cycle 7,204, and the case fails unless an error response arrives while an end-of-frame beat waits. The frame error bit of that beat is ``x`` in the expectation, because the order of the two is free. We ran the case on a copy with the top as it was before the bit was held, and both the check and ``a_out_hold`` failed it. The beat was offered with user 2 and showed user 6 from cycle 7,209, five cycles after the error response.
 
 DRAM layout file
 ----------------
@@ -102,7 +102,7 @@ The testbench writes every output beat to ``out.txt`` as ``cycle data user last`
 Context budget cases
 --------------------
 
-The context budget of the interface note (Configuration and shadowing) is an upper bound. In ``ctx_stall_limit`` (64 x 8 frames, stagger 3, 150-cycle lines, 1,300-cycle period) the stated stall limit is 450 cycles, while a frame was held about 2,630 cycles without a stall and 2,700 with it, against the 3,900 that three periods give.
+The context budget of the interface note (Configuration and shadowing) is an upper bound. In ``ctx_stall_limit`` (64 x 8 frames, stagger 3, 150-cycle lines, 1,300-cycle period) the stated stall limit is 450 cycles, while a frame was held about 2,630 cycles without a stall and 2,700 with it in runs of the case, against the 3,900 that three periods give. No make target reports the hold.
 
 ``ctx_stall_past`` stalls the output for 2,600 cycles. That is long enough for the loss of a frame to follow from the interface rules alone, because the end of frame cannot leave before the ring read of the frame's last long line. The stall is longer than the 512 cycles of the Input stream section, which the short FIFO takes at 64-pixel lines without overflow. The model follows the lost frame only because the case names it (``no_context``). Stalls between the two cases may or may not lose a frame, depending on latency, and no case runs them.
 
@@ -121,7 +121,7 @@ The bandwidth target is checked by comparison. An input beat lost to overflow sh
 
 A frame's reference reads come after its short start of frame, because a frame reads the reference only after its start of frame reaches the temporal filter. At 4K60 line timing and stagger 8 the next short start of frame comes eight line slots after a frame's last short line, which leaves the frame's last reads and writes ample time. At the densest timing it follows at once, so ``bw_3840_dense`` does not set ``streams``.
 
-The bandwidth cases run 4K60 line timing (3,333 cycles a line pair) at 3,296 pixels, the widest line the port carries in that slot with the stream BFM's jitter of up to 8 cycles a line, 12 bits, 1 µs of read and write response latency and the memory at 75% of its peak, with both filters on and ``DX`` and ``DY`` at 2:
+The bandwidth cases run 4K60 line timing (3,333 cycles a line pair) at 3,296 pixels, the widest line the port carries in that slot with the stream BFM's jitter of up to 8 cycles a line, 12 bits, 1 µs of read and write response latency and the memory at 75% of its peak, with both filters on and ``DX`` and ``DY`` at 2. The figures below and the burst counts after them are from ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -167,7 +167,7 @@ Every command of the runner starts in a process group of its own. A build or run
 Stress runs
 -----------
 
-Before the release we ran the top-level cases again outside the suite, with new seeds and with variants that change one condition (output ready at 60 to 85%, idle gaps inside lines, long and short beats interleaved, the memory at 75% with 1 µs or 450-cycle latencies, random output stalls of up to 512 cycles), together with random legal cases of our own (odd heights, offsets at their limits, all three filters, register writes in the middle of a frame, on all three builds). The scripts were not committed. About 2,200 runs simulated about 15,000 output frames in about 75 M cycles. They found one fault of the design, a reference row clamped to the wrong colour at the bottom edge when ``HEIGHT`` is odd, which is fixed and covered by ``tnr_odd_height``, and one fault of the DRAM layout checker, fixed and covered by ``tnr_cut_ref_rows``. Every other failure was traced to an overflow from a memory too slow for the traffic, a frame dropped for want of a context under output stalls past the context budget (now stated in the interface note and run by ``ctx_stall_past``), or the timing of an injected error in the case generator, and the outcome was checked against the interface note (Errors) where the model does not follow it. These are in the known-issues list.
+We ran the top-level cases again outside the suite, with new seeds and with variants that change one condition (output ready at 60 to 85%, idle gaps inside lines, long and short beats interleaved, the memory at 75% with 1 µs or 450-cycle latencies, random output stalls of up to 512 cycles), together with random legal cases of our own (odd heights, offsets at their limits, all three filters, register writes in the middle of a frame, on all three builds). The scripts were not committed. About 2,200 runs simulated about 15,000 output frames in about 75 M cycles. They found one fault of the design, a reference row clamped to the wrong colour at the bottom edge when ``HEIGHT`` is odd, which is fixed and covered by ``tnr_odd_height``, and one fault of the DRAM layout checker, fixed and covered by ``tnr_cut_ref_rows``. Every other failure was traced to an overflow from a memory too slow for the traffic, a frame dropped for want of a context under output stalls past the context budget (now stated in the interface note and run by ``ctx_stall_past``), or the timing of an injected error in the case generator, and the outcome was checked against the interface note (Errors) where the model does not follow it. These are in the known-issues list.
 
 The overflow campaign ran 4,298 random cases on the default build, with the seed and settings of each recorded and the script not committed. They covered dense timing with and without overlap, widths of 64 to 256 pixels, heights 8 to 16, stagger 0 to 8, the temporal and spatial filters on and off, the memory at 60 to 95% with latencies of 200 to 600 cycles, and output stalls of up to 512 cycles. Some had one frame with the memory at 5 to 40% or an output stall of 4,000 to 12,000 cycles. Of these, 1,855 had 64-pixel lines, the temporal filter on, 1 µs and the memory at 85 to 95%. A case that passed its plain run had no overflow, and every other case ran twice as an overflow case with every frame allowed to overflow. In all, 476 cases overflowed, all in long lines, because the short FIFO does not fill at these frame sizes. With the memory steady, 201 of the 202 that overflowed had the temporal filter on, whose reference rows add a write burst and at least one read burst to every line. Nine cases failed. Two showed rules that the Overflow section of the interface note did not state, for a long frame that loses its first beat and one that loses the rest of its lines below the stagger. Both are now stated and followed by the model, and ``overflow_long_sof_s2``, ``overflow_long_sof_s0`` and ``overflow_long_rest_early`` run them. The other seven lost a frame for want of a context at the 1,300-cycle period, three of them with a 600-cycle latency, where the memory is too slow for the context budget, and each passed, counters included, once the case named the lost frame. No other departure and no hang was seen.
 
@@ -220,7 +220,7 @@ Gate-level check
 - Reset from unknown state: ``syn/sim/tb_gls_xreset.sv`` reads the cell models as they come, so every flip-flop and macro word starts unknown, and the reset starts unknown too. The reset is held for 16 cycles and released, an APB read of ``ID`` starts in the first cycle after it, and the inputs stay idle for 400 more cycles. A quarter period before every rising edge from the third cycle of reset on, no control output may be unknown (``s_axis_tready_o``, ``m_axis_tvalid_o``, ``m_axis_tlast_o``, ``m_axis_tuser_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``, ``pready_o``, ``pslverr_o``, ``irq_o``). During reset every valid and ready must be low, and the ``ID`` read must return its constant without ``PSLVERR``.
 - Smoke case: ``syn/sim/tb_gls_smoke.sv`` runs the ``gls_smoke`` case. The reference model writes its ``stim.txt`` and ``expect.txt`` as for ``make test``, and the testbench replays the stimulus, checks every APB read and poll, and compares every output beat in order with the expectation. The run fails at the first error, at an unknown bit in an output beat or valid, and when a beat is missing or extra (1,000 quiet cycles after the last one).
 
-The case has two 64 x 8 frames at stagger 2 with the temporal and spatial filters on and ghost detection set, on a log gradient with a moving rectangle. The first frame bypasses the temporal filter and writes the reference, the second reads it back, so every unit and all four memory streams are in the path. The statistics of the second frame are read back and compared. The memory answers in 100 cycles, and the final counter check waits 400 cycles instead of 2,000, so the case takes about 4,700 cycles. ``make test`` runs the same case on the RTL in the top-level testbench.
+The case has two 64 x 8 frames at stagger 2 with the temporal and spatial filters on and ghost detection set, on a log gradient with a moving rectangle. The first frame bypasses the temporal filter and writes the reference, the second reads it back, so every unit and all four memory streams are in the path. The statistics of the second frame are read back and compared. The memory answers in 100 cycles, and the final counter check waits 400 cycles instead of 2,000, so the case takes 4,755 cycles in ``make gls``. ``make test`` runs the same case on the RTL in the top-level testbench.
 
 In the smoke run every flip-flop starts at zero, and every macro word, like the output of an idle macro, holds random data (``INU_SIM_RANDOM``). The flip-flops get their start value from a copy of the cell models in the build folder, with an initial statement added to each sequential primitive, and the run fails unless every one of them got it. Zero is one of the states that silicon can start in, and the RTL runs start every flip-flop at a random value instead. From an unknown start, the first merged frame left the netlist of the RTL before the settings change with unknown pixels. In ``inu_mrg_window`` the row above a top row comes from the line buffer's read word or the tail register, which hold nothing yet, and a multiplexer selects the beat's own metric instead. The RTL gives a known sum, but the synthesized gates of the sum passed some unknown bits on. The smoke case from an unknown start was not run on the final netlist, so from an unknown start only the control outputs are checked, by the reset check.
 
