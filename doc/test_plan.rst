@@ -1,7 +1,7 @@
 Inuvik-ISP test plan
 ====================
 
-We verify every feature of the interface and datapath notes with top-level cases that are compared beat for beat with the reference model, and with the unit testbenches of the hardest units. A feature counts as covered when a case that exercises it passes. Every top-level case starts from a random initial state (see the verification note), and every case and cover point below is run by ``make test`` and checked by ``make coverage``.
+We verify the features of the interface and datapath notes with top-level cases that are compared beat for beat with the reference model, and with the unit testbenches of the hardest units. A feature counts as covered when a case that exercises it passes. The points that no case reaches are in the known-issues list. Every top-level case starts from a random initial state (see the verification note), and every case and cover point below is run by ``make test`` and checked by ``make coverage``.
 
 Features and cases
 ------------------
