@@ -65,7 +65,7 @@ The ``inu_mem`` properties are not inductive on their own, because the model's c
    * - ``model_wait``, always-ready run only
      - A waiting read has been seen by the master, has waited at most 2 cycles, and wins the next tie once it has waited 2. A write's wait, plus the beats that W must still load, plus 18 while the other stream can still win a tie, is at most 82.
 
-The write helper gives a bound of 82 cycles, below the 90 of the property: 64 beats of four queued bursts, and one lost tie, which costs a burst and two cycles. Long waits are reached. With ``WR_WAIT_MAX`` lowered to 72, ``abc bmc3`` fails ``wait_bound`` at step 83, and with 81 it passes to depth 100.
+The write helper gives a bound of 82 cycles, below the 90 of the property: 64 beats of four queued bursts, and one lost tie, which costs a burst and two cycles. Long waits are reached. In runs outside ``make formal``, with ``WR_WAIT_MAX`` lowered to 72, ``abc bmc3`` fails ``wait_bound`` at step 83, and with 81 it passes to depth 100.
 
 A ``model_*`` helper can fail on a change of the master's bookkeeping that leaves every property true (a read count that never falls, for example, issues too few reads but never too many). Such a helper is rewritten with the change, never dropped to let a proof pass.
 
@@ -138,9 +138,9 @@ Every term is asserted in simulation with the neighbours that really drive the q
 Engines
 -------
 
-The ``inu_mem`` proofs close by k-induction on ``smtbmc yices`` in 3 s (safety) and 3 s (always-ready run) on one core, and the two cover tasks take 6 s and 4 s. Induction already succeeds at depth 2 and 3, and the tasks run at 4 and 6 for margin. They replace bounded proofs at depths 24 and 20, which took 55 s and 13 s on ``abc bmc3`` on the same core. ``abc pdr`` does not converge on this harness. Without the helpers it proved every property except ``w_pop_granted`` within 15 minutes (``w_order`` took 8), and with them a one-minute run had not proved the helpers.
+In ``make formal`` the ``inu_mem`` proofs close by k-induction on ``smtbmc yices`` in 3 s (safety) and 3 s (always-ready run) on one core, and the two cover tasks take 6 s and 4 s. Induction already succeeds at depth 2 and 3, and the tasks run at 4 and 6 for margin. They replace bounded proofs at depths 24 and 20, which took 55 s and 13 s on ``abc bmc3`` on the same core. ``abc pdr`` does not converge on this harness. Without the helpers it proved every property except ``w_pop_granted`` within 15 minutes (``w_order`` took 8), and with them a one-minute run had not proved the helpers.
 
-The ``inu_stg_queue`` proof closes by k-induction on ``smtbmc bitwuzla`` in 14 to 17 s, and its cover task takes 3 s on ``smtbmc yices``, which also gives the traces. Depth 2 is the least at which induction succeeds. We timed the engines on the same harness, one at a time on a shared machine:
+In ``make formal`` the ``inu_stg_queue`` proof closes by k-induction on ``smtbmc bitwuzla`` in 14 to 17 s, and its cover task takes 3 s on ``smtbmc yices``, which also gives the traces. Depth 2 is the least at which induction succeeds. We timed the engines on the same harness outside ``make formal``, one at a time on a shared machine:
 
 .. list-table::
    :header-rows: 1
