@@ -33,11 +33,11 @@ Models
      - 509,502
      - 168 s
 
-Run times are for 4 threads. ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took about 370 s on a shared machine while other builds ran, 168 s of it in ``stg_pipe.m``. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
+States and run times are from ``make model`` on 4 threads. ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took about 370 s on a shared machine while other builds ran, 168 s of it in ``stg_pipe.m``. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
 
-We ran the pipeline model once at 3 slots (a sequence of 6). It passed with 2,266,990 states in 911 s, so the target uses 2 slots, where a frame of two lines already fills the ring. With the release marks and no restriction on context reuse, the 3-slot run passed again with 2,173,674 states in 815 s on 2 threads.
+Outside ``make model``, we ran the pipeline model once at 3 slots (a sequence of 6). It passed with 2,266,990 states in 911 s, so the target uses 2 slots, where a frame of two lines already fills the ring. With the release marks and no restriction on context reuse, the 3-slot run passed again with 2,173,674 states in 815 s on 2 threads.
 
-We ran the ring model once at 3 slots. It passed with 13.9 million states in 256 s, which is too close to the time limit for ``make model``, so the target uses 2 slots. Two slots still wrap the ring within one frame of two lines, so a slot is reused while the frame before it is being read.
+We also ran the ring model once at 3 slots, outside ``make model``. It passed with 13.9 million states in 256 s, which is too close to the time limit for ``make model``, so the target uses 2 slots. Two slots still wrap the ring within one frame of two lines, so a slot is reused while the frame before it is being read.
 
 Stagger ring
 ------------
