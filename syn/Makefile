@@ -17,6 +17,10 @@ ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROO
 # Yosys's abc stalls under a long TMPDIR
 export TMPDIR = /tmp
 
+# A tool that fails inside a pipe into tee must fail the recipe
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
 RESULTS := $(WORK)/results/asap7/inuvik/inu_top
 REPORTS := $(WORK)/reports/asap7/inuvik/inu_top
 
@@ -36,8 +40,8 @@ synth: check-flow
 	LIBS="$$($(call ORFS,inu_top) print-LIB_FILES | sed -n 's/^LIB_FILES *[:=] *//p')" \
 	  NETLIST=$(RESULTS)/1_2_yosys.v SDC=$(ROOT)/syn/constraint.sdc \
 	  sta -no_init -exit $(ROOT)/syn/sta.tcl | tee $(WORK)/sta.log
-	python3 $(ROOT)/syn/report.py synth $(REPORTS)/synth_stat.txt $(WORK)/sta.log \
-	  $(WORK)/port_paths.txt $(ROOT)/doc/architecture.rst
+	python3 $(ROOT)/syn/report.py synth --partitions "$(PARTITIONS)" $(REPORTS)/synth_stat.txt \
+	  $(WORK)/sta.log $(WORK)/port_paths.txt $(ROOT)/doc/architecture.rst
 
 # Each unit or partition as its own top to a routed layout, then the timing of both corners;
 # without UNIT every unit, and the partitions in place of a partitioned unit
@@ -45,7 +49,7 @@ PNR_UNITS := $(if $(filter-out inu_top,$(UNIT)),$(UNIT),$(LAYOUTS))
 NUM_CORES ?= $(shell nproc)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
-	python3 $(ROOT)/syn/report.py pnr $(WORK) $(PNR_UNITS)
+	python3 $(ROOT)/syn/report.py pnr --partitions "$(PARTITIONS)" $(WORK) $(PNR_UNITS)
 
 pnr-%: check-flow
 	@case " $(PNR_TOPS) " in *" $* "*) ;; *) echo "UNIT must be one of: $(PNR_TOPS)"; exit 1;; esac

@@ -14,6 +14,8 @@ MACRO_RE = re.compile(r"fake(?:ram7?|regfile)_(\d+)x(\d+)$")
 FLOP_RE = re.compile(r"(?:ASYNC_)?DFF\w*_ASAP7|SDF\w*_ASAP7")
 LATCH_RE = re.compile(r"D[HL]L\w*_ASAP7")
 COUNT_RE = re.compile(r"^\s*(\d+)\s+(-|[\d.]+(?:[eE][+-]?\d+)?)\s+(\S+)\s*$")
+# A slack beyond a microsecond at a 2.2 ns clock can only be the timer's infinity
+SLACK_LIMIT_PS = 1.0e6
 
 
 def fail(msg):
@@ -28,6 +30,26 @@ def read(path):
     except OSError as err:
         fail(f"missing report: {err}")
     return ""
+
+
+def figure(pattern, text, what):
+    """The groups of the one line that matches pattern."""
+    matches = list(re.finditer(pattern, text, re.M))
+    if not matches:
+        fail(f"no {what}")
+    if len(matches) > 1:
+        fail(f"{what} given {len(matches)} times")
+    return matches[0].groups()
+
+
+def slack_figure(text, what):
+    """A slack figure in ps. The timing scripts print none where no path was timed."""
+    if text == "none":
+        fail(f"{what}: no timed path")
+    value = float(text)
+    if abs(value) > SLACK_LIMIT_PS:
+        fail(f"{what}: {text} ps is no path's slack")
+    return value
 
 
 # SYNTHESIS
@@ -135,50 +157,94 @@ def parse_stat(text):
     total["macros"] = macros
 
     hier = blocks.get("design hierarchy")
-    if hier is not None:
-        match = re.search(rf"^\s*(\d+)\s+\S+\s+{TOP}\s*$", hier, re.M)
-        if not match:
-            fail(f"no total for {TOP} in the design hierarchy block")
-        if int(match.group(1)) != total["cells"]:
-            fail(f"units sum to {total['cells']} cells, design hierarchy says {match.group(1)}")
+    if hier is None:
+        fail("no design hierarchy block in the synthesis report")
+    match = re.search(rf"^\s*(\d+)\s+\S+\s+{TOP}\s*$", hier, re.M)
+    if not match:
+        fail(f"no total for {TOP} in the design hierarchy block")
+    if int(match.group(1)) != total["cells"]:
+        fail(f"units sum to {total['cells']} cells, design hierarchy says {match.group(1)}")
     return total, units
 
 
 def parse_sta(text):
-    """Worst setup slack in picoseconds from the timing log."""
-    if re.search(r"^\s*Error", text, re.M):
-        fail("the timing run reported an error")
-    match = re.search(r"^worst setup slack \(ps\): (-?[\d.]+)$", text, re.M)
-    if not match:
-        fail("no worst setup slack in the timing log")
-    tns = re.search(r"^total negative slack \(ps\): (-?[\d.]+)$", text, re.M)
-    if not tns:
-        fail("no total negative slack in the timing log")
-    return float(match.group(1)), float(tns.group(1))
+    """Worst setup slack and total negative slack in picoseconds from the timing log."""
+    error = re.search(r"^\s*(?:Error|\[ERROR).*$", text, re.M)
+    if error:
+        fail(f"the timing run reported an error: {error.group(0).strip()}")
+    missing = re.search(r"^.*module \S+ not found.*$", text, re.M)
+    if missing:
+        fail(f"a cell of the netlist did not link: {missing.group(0).strip()}")
+    (untimed,) = figure(r"^cells without a timing model: (\d+)$", text,
+                        "count of cells without a timing model in the timing log")
+    if int(untimed):
+        fail(f"{untimed} cells without a timing model in the timing run")
+    (worst,) = figure(r"^worst setup slack \(ps\): (none|-?[\d.]+)$", text,
+                      "worst setup slack in the timing log")
+    (tns,) = figure(r"^total negative slack \(ps\): (-?[\d.]+)$", text,
+                    "total negative slack in the timing log")
+    if re.search(r"^No paths found\.$", text, re.M):
+        fail("a path report of the timing run found no path")
+    if not re.search(r"^\s*-?[\d.]+\s+slack \((?:MET|VIOLATED)\)$", text, re.M):
+        fail("no path report in the timing log")
+    return slack_figure(worst, "worst setup slack"), float(tns)
 
 
-def is_layout_top(name):
-    """A unit, or a partition of one (named after its unit), laid out as its own top."""
-    return name in UNITS or any(name.startswith(unit + "_") for unit in UNITS)
+def layout_tops(partitions):
+    """The units and the partitions that syn/Makefile lays out in place of their unit."""
+    names = partitions.split()
+    for name in names:
+        if name in UNITS or not any(name.startswith(unit + "_") for unit in UNITS):
+            fail(f"partition {name} is not named after its unit")
+    if len(set(names)) != len(names):
+        fail("a partition is given twice")
+    return UNITS + names
 
 
-def parse_paths(text):
+def parse_paths(text, tops):
     """Port bits and input-to-output paths of each unit and partition, from syn/port_paths.tcl."""
     ports = {}
     paths = {}
     for line in text.splitlines():
         fields = line.split()
-        if len(fields) == 4 and fields[0] == "ports" and is_layout_top(fields[1]):
+        if (len(fields) == 4 and fields[0] == "ports" and fields[1] in tops
+                and fields[2].isdigit() and fields[3].isdigit()):
+            if fields[1] in ports:
+                fail(f"port count of {fields[1]} given twice in the port-path report")
             ports[fields[1]] = (int(fields[2]), int(fields[3]))
-            paths.setdefault(fields[1], set())
+            paths[fields[1]] = set()
         elif len(fields) == 4 and fields[0] == "path" and fields[1] in ports:
             paths[fields[1]].add((fields[2], fields[3]))
         else:
             fail(f"unparsed line in the port-path report: {line!r}")
-    missing = [unit for unit in UNITS if unit not in ports]
+    missing = [top for top in tops if top not in ports]
     if missing:
         fail(f"no port count for {', '.join(missing)} in the port-path report")
     return ports, paths
+
+
+def list_table_rows(text, where):
+    """Cells of each row of the first list-table in text, header included."""
+    lines = text.splitlines()
+    start = next((index for index, line in enumerate(lines)
+                  if line.strip() == ".. list-table::"), None)
+    if start is None:
+        fail(f"no list-table in {where}")
+    rows = []
+    for line in lines[start + 1:]:
+        if not line.strip() or re.match(r"^   :[\w-]+:", line):
+            continue
+        if line.startswith("   * - "):
+            rows.append([line[7:]])
+        elif (line.startswith("     - ") or line.rstrip() == "     -") and rows:
+            rows[-1].append(line[7:])
+        elif line.startswith("       ") and rows:
+            rows[-1][-1] += " " + line.strip()
+        elif line.startswith(" "):
+            fail(f"unparsed line in the list-table of {where}: {line.strip()!r}")
+        else:
+            break
+    return rows
 
 
 def listed_paths(text, tops):
@@ -187,20 +253,28 @@ def listed_paths(text, tops):
                         re.M | re.S)
     if not section:
         fail("no section Paths through a unit in the architecture note")
-    rows = re.findall(r"^   \* - ``(inu_\w+)``\n     - ``(\w+)``\n     - ``(\w+)``$",
-                      section.group(1), re.M)
+    where = "the section Paths through a unit"
+    rows = list_table_rows(section.group(1), where)
+    if not rows or rows[0] != ["Unit", "From", "To", "Why"]:
+        fail(f"the list-table of {where} does not begin with the header Unit, From, To, Why")
     listed = {unit: set() for unit in tops}
-    for unit, source, sink in rows:
+    for row in rows[1:]:
+        cells = [re.fullmatch(r"``(\w+)``", cell) for cell in row[:3]]
+        if len(row) != 4 or not all(cells):
+            fail(f"unparsed row in the list-table of {where}: {' | '.join(row)!r}")
+        unit, source, sink = (cell.group(1) for cell in cells)
         if unit not in listed:
             fail(f"unknown unit or partition {unit} in the listed paths")
+        if (source, sink) in listed[unit]:
+            fail(f"path {source} -> {sink} of {unit} listed twice")
         listed[unit].add((source, sink))
     return listed
 
 
-def synth(stat_path, sta_path, paths_path, arch_path):
+def synth(partitions, stat_path, sta_path, paths_path, arch_path):
     total, units = parse_stat(read(stat_path))
     slack, tns = parse_sta(read(sta_path))
-    ports, paths = parse_paths(read(paths_path))
+    ports, paths = parse_paths(read(paths_path), layout_tops(partitions))
     listed = listed_paths(read(arch_path), ports)
 
     if not total["macros"]:
@@ -256,6 +330,12 @@ def synth(stat_path, sta_path, paths_path, arch_path):
 
 # LAYOUT
 
+CHECKS = [("setup", "hold"), ("recovery", "removal")]
+TIME_LINE = r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$"
+STEP_FAILED = (r"^(?:Command exited with non-zero status \d+|Command terminated by signal \d+"
+               r"|\[ERROR.*)$")
+
+
 def elapsed_seconds(text):
     """GNU time's %E field, [h:]mm:ss.ss."""
     seconds = 0.0
@@ -264,11 +344,51 @@ def elapsed_seconds(text):
     return seconds
 
 
-def figure(pattern, text, what, unit):
-    match = re.search(pattern, text, re.M)
-    if not match:
-        fail(f"{unit}: no {what}")
-    return match.groups()
+def drc_violations(text, unit):
+    """Entries of the router's DRC report: a type, its sources, an optional comment, a box."""
+    count = 0
+    expect = "type"
+    for line in text.splitlines():
+        if not line.strip():
+            continue
+        if expect == "type" and re.match(r"^\s*violation type: \S", line):
+            count += 1
+            expect = "srcs"
+        elif expect == "srcs" and re.match(r"^\s*srcs:", line):
+            expect = "bbox"
+        elif expect == "bbox" and re.match(r"^\s*(?:comment|congestion information): ", line):
+            expect = "box only"
+        elif expect in ("bbox", "box only") and re.match(
+                r"^\s*bbox = \(\s*-?[\d.]+,\s*-?[\d.]+\s*\) - \(\s*-?[\d.]+,\s*-?[\d.]+\s*\) "
+                r"on Layer \S+$", line):
+            expect = "type"
+        else:
+            fail(f"{unit}: unparsed line in the DRC report: {line.strip()!r}")
+    if expect != "type":
+        fail(f"{unit}: the DRC report ends inside a violation")
+    return count
+
+
+def path_reports(text, unit):
+    """Each corner's path report of each check must show a path that ends in a slack."""
+    parts = re.split(r"^pnr report: (\S+) (\S+)$", text, flags=re.M)
+    sections = {}
+    for corner, check, body in zip(parts[1::3], parts[2::3], parts[3::3]):
+        if (corner, check) in sections:
+            fail(f"{unit}: path report of {corner} {check} given twice")
+        sections[(corner, check)] = body
+    for corner in CORNERS:
+        for check in (name for pair in CHECKS for name in pair):
+            body = sections.get((corner, check))
+            where = f"{unit}: path report of {corner} {check}"
+            if body is None:
+                fail(f"{where} missing")
+            if re.search(r"^No paths found\.$", body, re.M):
+                fail(f"{where} found no path")
+            if not re.search(r"^\s*-?[\d.]+\s+slack \((?:MET|VIOLATED)\)$", body, re.M):
+                fail(f"{where} shows no slack")
+            if check in CHECKS[1] and not re.search(rf"\({check} check against ", body):
+                fail(f"{where} shows no {check} check")
 
 
 def pnr_unit(work, unit):
@@ -276,21 +396,26 @@ def pnr_unit(work, unit):
     reports = os.path.join(work, "reports", "asap7", "inuvik", unit)
     row = {"unit": unit}
 
-    # Run time and peak memory of every step
+    # Run time and peak memory of every step. The flow keeps the log of a failed step, and
+    # GNU time still gives its figures, so each log is read for the failure as well.
     steps = sorted(glob.glob(os.path.join(logs, "*.log")))
     if not steps:
         fail(f"{unit}: no flow logs in {logs}")
     seconds = 0.0
     peak = 0
     for path in steps:
-        if path.endswith(".tmp.log"):
-            fail(f"{unit}: step {os.path.basename(path)} did not finish")
-        if path.endswith("6_sta.log"):
+        name = os.path.basename(path)
+        if name.endswith(".tmp.log"):
+            fail(f"{unit}: step {name} did not finish")
+        if name == "6_sta.log":
             continue
-        timing = re.findall(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$",
-                            read(path), re.M)
+        text = read(path)
+        failed = re.search(STEP_FAILED, text, re.M)
+        if failed:
+            fail(f"{unit}: step {name} failed: {failed.group(0)}")
+        timing = re.findall(TIME_LINE, text, re.M)
         if not timing:
-            fail(f"{unit}: no elapsed time in {os.path.basename(path)}")
+            fail(f"{unit}: no elapsed time in {name}")
         for elapsed, memory in timing:
             seconds += elapsed_seconds(elapsed)
             peak = max(peak, int(memory))
@@ -298,8 +423,7 @@ def pnr_unit(work, unit):
     row["peak_gb"] = peak / 1024.0 / 1024.0
 
     # Router violations, from the report and from the router's last count
-    drc_text = read(os.path.join(reports, "5_route_drc.rpt"))
-    row["drc"] = len(re.findall(r"^\s*violation type:", drc_text, re.M))
+    row["drc"] = drc_violations(read(os.path.join(reports, "5_route_drc.rpt")), unit)
     counts = re.findall(r"Number of violations = (\d+)\.", read(os.path.join(logs, "5_2_route.log")))
     if not counts:
         fail(f"{unit}: no violation count in the detailed route log")
@@ -310,61 +434,101 @@ def pnr_unit(work, unit):
     # Utilization from the flow's final report
     final = read(os.path.join(logs, "6_report.log"))
     (util,) = figure(r"^Design area [\d.]+ um\^2 ([\d.]+)% utilization\.$", final,
-                     "design area in the final report", unit)
+                     f"design area in the final report of {unit}")
     row["util"] = float(util)
 
     # Cells, area, nets and slack per corner from pnr_sta.tcl
     sta = read(os.path.join(logs, "6_sta.log"))
-    if re.search(r"^\s*(?:Error|\[ERROR)", sta, re.M):
-        fail(f"{unit}: the corner timing run reported an error")
-    (row["build"],) = figure(r"^pnr build: (full|reduced \(.*\))$", sta, "build", unit)
-    std, macros = figure(r"^pnr cells: (\d+) standard, (\d+) macros$", sta, "cell count", unit)
+    error = re.search(r"^\s*(?:Error|\[ERROR).*$", sta, re.M)
+    if error:
+        fail(f"{unit}: the corner timing run reported an error: {error.group(0).strip()}")
+    (row["build"],) = figure(r"^pnr build: (full|reduced \(.*\))$", sta, f"build of {unit}")
+    std, macros = figure(r"^pnr cells: (\d+) standard, (\d+) macros$", sta,
+                         f"cell count of {unit}")
     row["cells"], row["macros"] = int(std), int(macros)
     area = figure(r"^pnr area \(um2\): standard ([\d.]+), macros ([\d.]+), core ([\d.]+)$", sta,
-                  "area", unit)
+                  f"area of {unit}")
     row["std_area"], row["macro_area"] = float(area[0]), float(area[1])
-    routed, unrouted = figure(r"^pnr nets: (\d+) routed, (\d+) unrouted$", sta, "net count", unit)
+    (untimed,) = figure(r"^pnr cells without a timing model: (\d+)$", sta,
+                        f"count of cells without a timing model of {unit}")
+    if int(untimed):
+        fail(f"{unit}: {untimed} cells without a timing model")
+    routed, unrouted = figure(r"^pnr nets: (\d+) routed, (\d+) unrouted$", sta,
+                              f"net count of {unit}")
     row["routed"], row["unrouted"] = int(routed), int(unrouted)
+    if row["routed"] == 0:
+        fail(f"{unit}: no routed net")
+    endpoints = set()
     for corner in CORNERS:
-        for check in ("setup", "hold"):
-            worst, tns = figure(rf"^pnr {corner} {check} \(ps\): worst (-?[\d.]+), "
-                                rf"total negative (-?[\d.]+)$", sta, f"{corner} {check} slack",
-                                unit)
-            row[f"{corner}_{check}"] = (float(worst), float(tns))
+        for check in CHECKS[0]:
+            worst, tns = figure(rf"^pnr {corner} {check} \(ps\): worst (none|-?[\d.]+), "
+                                rf"total negative (-?[\d.]+)$", sta,
+                                f"{corner} {check} slack of {unit}")
+            row[f"{corner}_{check}"] = (slack_figure(worst, f"{unit}: {corner} {check}"),
+                                        float(tns))
+        # The reset is timed when every corner has recovery and removal checks on it
+        for check in CHECKS[1]:
+            found = figure(rf"^pnr {corner} {check} \(ps\): (?:none, endpoints 0|worst "
+                           rf"(-?[\d.]+), total negative (-?[\d.]+), endpoints (\d+))$", sta,
+                           f"{corner} {check} slack of {unit}")
+            if found[0] is None or int(found[2]) == 0:
+                fail(f"{unit}: the reset is not timed, no {check} check at {corner}")
+            row[f"{corner}_{check}"] = (slack_figure(found[0], f"{unit}: {corner} {check}"),
+                                        float(found[1]))
+            endpoints.add(int(found[2]))
+    if len(endpoints) != 1:
+        fail(f"{unit}: recovery and removal time different pin counts at the two corners: "
+             f"{', '.join(str(count) for count in sorted(endpoints))}")
+    row["reset_pins"] = endpoints.pop()
+    path_reports(sta, unit)
 
     row["met"] = (row["unrouted"] == 0 and row["drc"] == 0
-                  and all(row[f"{c}_{k}"][0] >= 0.0 for c in CORNERS for k in ("setup", "hold")))
+                  and all(row[f"{c}_{k}"][0] >= 0.0
+                          for c in CORNERS for pair in CHECKS for k in pair))
     return row
 
 
-def pnr(work, units):
+def pnr(partitions, work, units):
+    tops = layout_tops(partitions)
+    unknown = [unit for unit in units if unit not in tops]
+    if unknown:
+        fail(f"unknown units or partitions: {', '.join(unknown)}")
     rows = [pnr_unit(work, unit) for unit in units]
-    slack_heads = " ".join(f"{c + ' ' + k:>17}" for c in CORNERS for k in ("setup", "hold"))
+    slack_heads = " ".join(f"{c + ' ' + k:>17}" for c in CORNERS for k in CHECKS[0])
     print(f"{'unit':<14} {'cells':>7} {'macros':>6} {'std um2':>9} {'macro um2':>10} {'util%':>5} "
           f"{slack_heads} {'routed':>7} {'unrouted':>8} {'DRC':>4} {'hours':>5} {'peak GB':>7} "
           f"verdict")
     for row in rows:
         slacks = " ".join(f"{row[f'{c}_{k}'][0]:>8.1f}/{row[f'{c}_{k}'][1]:<8.1f}"
-                          for c in CORNERS for k in ("setup", "hold"))
+                          for c in CORNERS for k in CHECKS[0])
         print(f"{row['unit']:<14} {row['cells']:>7} {row['macros']:>6} {row['std_area']:>9.1f} "
               f"{row['macro_area']:>10.1f} {row['util']:>5.1f} {slacks} {row['routed']:>7} "
               f"{row['unrouted']:>8} {row['drc']:>4} {row['hours']:>5.2f} {row['peak_gb']:>7.1f} "
               f"{'met' if row['met'] else 'MISSED':<7} {row['build']}")
     print("slack columns: worst/total negative in ps")
+    print()
+    reset_heads = " ".join(f"{c + ' ' + k:>17}" for c in CORNERS for k in CHECKS[1])
+    print(f"{'unit':<14} {reset_heads} {'reset pins':>10}")
+    for row in rows:
+        slacks = " ".join(f"{row[f'{c}_{k}'][0]:>8.1f}/{row[f'{c}_{k}'][1]:<8.1f}"
+                          for c in CORNERS for k in CHECKS[1])
+        print(f"{row['unit']:<14} {slacks} {row['reset_pins']:>10}")
+    print("reset columns: worst/total negative in ps of the recovery and removal checks, and the "
+          "reset pins they time")
     return 0 if all(row["met"] for row in rows) else 1
 
 
 def main():
     args = sys.argv[1:]
-    if len(args) == 5 and args[0] == "synth":
-        sys.exit(synth(*args[1:]))
-    if len(args) >= 3 and args[0] == "pnr":
-        unknown = [unit for unit in args[2:] if not is_layout_top(unit)]
-        if unknown:
-            fail(f"unknown units or partitions: {', '.join(unknown)}")
-        sys.exit(pnr(args[1], args[2:]))
-    fail("usage: report.py synth synth_stat.txt sta.log port_paths.txt architecture.rst | "
-         "report.py pnr work_dir unit...")
+    if len(args) >= 3 and args[1] == "--partitions":
+        mode, partitions, rest = args[0], args[2], args[3:]
+        if mode == "synth" and len(rest) == 4:
+            sys.exit(synth(partitions, *rest))
+        if mode == "pnr" and len(rest) >= 2:
+            sys.exit(pnr(partitions, rest[0], rest[1:]))
+    fail("usage: report.py synth --partitions 'partition...' synth_stat.txt sta.log "
+         "port_paths.txt architecture.rst | report.py pnr --partitions 'partition...' work_dir "
+         "unit...")
 
 
 if __name__ == "__main__":
