@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Builds and runs the top-level cases, the unit testbenches and the model self-test."""
+"""Builds and runs the top-level cases, the unit testbenches and the script self-tests."""
 import argparse
 import concurrent.futures
 import fnmatch
@@ -36,6 +36,9 @@ RESULTS = "results.json"  # verdicts of the last full run, for the coverage repo
 TOP_RANDOM_BUILD = ["--x-initial", "unique", "--x-assign", "unique"]
 TOP_RANDOM_RUN = ["+verilator+rand+reset+2"]
 WAIVERS = os.path.join(ROOT, "dv", "coverage_waivers.txt")
+# Self-tests of the Python scripts, each passing with exit code 0
+SCRIPT_TESTS = [("model/test_model", os.path.join(MODEL, "test_model.py")),
+                ("syn/test_report", os.path.join(ROOT, "syn", "test_report.py"))]
 
 print_lock = threading.Lock()
 
@@ -361,14 +364,15 @@ def run_unit(unit, name, top, flist, coverage, threads, timeout):
     return Result(name, True, time.time() - start, "", log)
 
 
-def run_model_test(timeout):
-    name = "model/test_model"
+def run_script_test(name, script, timeout):
     start = time.time()
-    out = os.path.join(BUILD, "model")
+    if not os.path.exists(script):
+        return Result(name, False, 0.0, f"missing {os.path.relpath(script, ROOT)}")
+    out = os.path.join(BUILD, os.path.dirname(name))
     os.makedirs(out, exist_ok=True)
-    log = os.path.join(out, "run.log")
+    log = os.path.join(out, os.path.basename(name) + ".log")
     open(log, "w").close()
-    code, text = run([sys.executable, os.path.join(MODEL, "test_model.py")], ROOT, log, timeout)
+    code, text = run([sys.executable, script], ROOT, log, timeout)
     if code != 0:
         reason = "timed out" if code is None else f"exit {code}: {first_error(text)}"
         return Result(name, False, time.time() - start, reason, log)
@@ -422,7 +426,8 @@ def fingerprint(args):
     """Hash of everything a run depends on: sources, testbenches, cases, scripts, the macro
     models, the shipped builds and the options."""
     digest = hashlib.sha256(f"coverage={args.coverage}".encode())
-    for part in ("rtl", "dv", "sw", "scripts", "syn/sim", "Makefile"):
+    for part in ("rtl", "dv", "sw", "scripts", "syn/sim", "syn/report.py", "syn/test_report.py",
+                 "doc/architecture.rst", "Makefile"):
         top = os.path.join(ROOT, part)
         paths = [top] if os.path.isfile(top) else glob.glob(os.path.join(top, "**", "*"), recursive=True)
         for path in sorted(paths):
@@ -477,8 +482,7 @@ def run_all(args, jobs):
         for u in sorted(os.listdir(UNITS)):
             if os.path.isdir(os.path.join(UNITS, u)):
                 units += [(u,) + b for b in unit_benches(u) if selected(b[0], args.filter, args.test)]
-    model_test = (os.path.exists(os.path.join(MODEL, "test_model.py"))
-                  and selected("model/test_model", args.filter, args.test))
+    script_tests = [test for test in SCRIPT_TESTS if selected(test[0], args.filter, args.test)]
 
     builds = {}
     for _, _, _, params in cases:
@@ -493,8 +497,8 @@ def run_all(args, jobs):
                    for key, p in builds.items()}
         for u in units:
             pending[pool.submit(run_unit, *u, args.coverage, 1, args.timeout)] = ("test", None)
-        if model_test:
-            pending[pool.submit(run_model_test, args.timeout)] = ("test", None)
+        for name, script in script_tests:
+            pending[pool.submit(run_script_test, name, script, args.timeout)] = ("test", None)
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for fut in done:
