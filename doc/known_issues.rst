@@ -20,6 +20,8 @@ The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` an
 - ``inu_tnr`` is not routed after two attempts. Attempt 1 was stopped in global placement for memory. Attempt 2, on the RTL before its settings registers, repaired hold with 547 buffers and missed setup after global routing by 7.2 ps at WC (total -10.9 ps, 12 endpoints), on paths from the settings port (``tnr_scale_lo``) into the blend pipeline, and was stopped before detailed routing for memory. The RTL now keeps every setting that feeds arithmetic in a register behind the port: after synthesis the worst path from that port has +875.7 ps instead of +48.0 ps. A run on that RTL was stopped in global routing for memory, so its layout figures are still to come.
 - ``inu_snr`` and ``inu_tnr`` are the largest units (84,918 and 79,870 cells in ``make synth``), and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage, so a reduced build does not help.
 - The rows of ``inu_stg`` and ``inu_mrg`` were run before ``syn/constraint.sdc`` timed a unit's ``rst_ni``. Those runs took ``rst_ni`` as a false path, as at the top, although a unit's reset comes from the synchronizer in ``inu_top`` on the same clock, so their recovery and removal checks were not made. ``inu_mem``, ``inu_rx`` and ``inu_stat`` were run again with the reset timed and met (recovery +1,066.9, +873.0 and +794.8 ps at WC, removal +17.7, +16.1 and +43.4 ps at BC). The other units need the same run before a release.
+- ``make pnr`` counts a net as routed when it has a wire, and does not check that the wire reaches every pin of the net. An open inside a routed net is caught only where the router or the flow reports it.
+- Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.
 - ``make synth`` is not repeatable to the cell: two runs on the same RTL of ``inu_snr`` and ``inu_csr`` gave 85,092 and 86,072 cells for ``inu_snr`` and 54,701 and 54,577 for ``inu_csr``. Each unit's layout synthesizes the unit again on its own, so its cell count differs from the ``make synth`` table too.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). On an earlier netlist, output beat 4 of the first frame had unknown pixel bits from an unknown start, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The smoke case from an unknown start was not run on the final netlist, so that start is covered only by the reset check of the whole netlist, which passes.
 - The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The final netlist has 304,325 cells.

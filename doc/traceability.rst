@@ -311,7 +311,7 @@ Sign-off
      - met, at the sizes of the model-check note, with the points the models decide stated in the interface and architecture notes. Ring test fault 1 has no test of its own (model check note, Counterexamples)
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
-     - ``make pnr``.
+     - ``make pnr``, whose report ``syn/test_report`` checks on synthetic flow reports in ``make test`` (a missing step, log, report line, corner or path report fails it).
      - ``inu_mem``, ``inu_rx``, ``inu_stg`` and ``inu_stat`` routed with 0 DRC violations and setup and hold met at WC and BC, ``inu_mem``, ``inu_rx`` and ``inu_stat`` also with their reset timed. ``inu_mrg`` routed, hold -8.5 ps at BC after two attempts. ``inu_csr`` met setup and hold after global routing and did not finish detailed routing. ``inu_snr`` and ``inu_tnr`` not routed for memory
      - missed (README: Layout, and Known issues)
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.

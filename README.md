@@ -46,7 +46,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 | --- | --- |
 | `make lint` | Verilator `-Wall` (with and without assertions) and slang on the default build and the three test builds, and again on each with the RAM wrappers mapped to the ASAP7 macro models, and every RTL file against the Verible format and Verible's default lint rules |
 | `make elab` | Yosys elaboration of the four builds, with behavioural RAMs and with the ASAP7 macros as black boxes, fails on latches, loops, undriven or multiply driven nets |
-| `make test` | unit testbenches (the macro tiling testbench among them), model self-test and every top-level case of `dv/tests/cases` against the reference model, built with assertions and line coverage |
+| `make test` | unit testbenches (the macro tiling testbench among them), the self-tests of the model and of the synthesis and layout report (`syn/report.py`), and every top-level case of `dv/tests/cases` against the reference model, built with assertions and line coverage |
 | `make tiling` | the macro tilings of every RAM shape of the four builds on the ASAP7 macro models, against directed patterns and random traffic |
 | `make coverage` | line and branch figures and cover points from the last `make test` of the same tree (runs the tests if there is none) |
 | `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue, all unbounded, with their cover tasks and Verilator runs of the same properties (formal verification note) |
@@ -110,6 +110,8 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 ### Layout
 
 Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The minimum port delay is 32 ps, the fastest clock-to-output delay of the library's flip-flops at the BC corner, and hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
+
+`syn/report.py` gives a unit met only when every net is routed, the router reports no DRC violation, setup, hold, recovery and removal have no negative slack at WC and BC, and the reset reaches recovery and removal checks at both corners. A missing or failed step, log, report line or path report, an untimed cell or a corner without a timed path fails the report instead of passing it, and `syn/test_report.py` runs each of these cases in `make test`. The rows below were read before the report checked recovery and removal itself.
 
 Each row is from `make pnr UNIT=<unit>`, read by `syn/report.py` (worst slack in ps; no routed run has a total negative slack other than the one given). Two attempts count per unit on the RTL in which every unit takes its own settings. Since these runs the RTL of the units has changed only in `inu_tnr` (its settings registers) and in assertions, which synthesis does not see (Yosys reads the same design before and after). The column Reset says whether the run timed the unit's `rst_ni`, which `syn/constraint.sdc` does only since the last runs of `inu_mem`, `inu_rx` and `inu_stat`. All three met with it: recovery +1,066.9, +873.0 and +794.8 ps at WC, removal +17.7, +16.1 and +43.4 ps at BC.
 
