@@ -1,7 +1,7 @@
 Design review
 =============
 
-The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so.
+The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in, and none is fixed yet, so its table proposes the fixes.
 
 First review
 ------------
@@ -194,3 +194,35 @@ We reviewed the settings distribution (architecture note, Settings distribution)
      - low
      - The architecture note names the buffer record as a copy, taken from the struct while it names the writing frame.
      - ``comp_change``, ``width_change`` and ``tnr_bypass``.
+
+Review of the frame end, the shared select and the partitions
+-------------------------------------------------------------
+
+We reviewed three changes against the requirements, the interface note, the architecture note and the datapath note, without the RTL, the tests or the model. They are the frame end that ``inu_rx`` sends for a short start of frame that it discards (architecture note, Internal links, Ingress and pairing and Stagger ring, and interface note, Errors), the one select that the ring reader and the join now share (architecture note, Settings distribution), and the partitions of ``inu_snr`` and ``inu_tnr`` (architecture note, Paths through a unit and Partitions). Each case was worked by hand and none was run.
+
+Most cases of the frame end hold. A second discarded start of frame raises nothing, because ``inu_rx`` raises ``sht_end`` once for each short frame that it took. After a whole frame, or with no frame taken since reset, the frame end reaches the join between frames and is dropped. In the middle of a line it ends that line as a short line, and it releases the held last beat as the end of frame. A long start of frame in the same cycle acts on the long-frame queue only. A discarded long start of frame closes a paired long frame, so that the reader treats its missing lines as absent, and releases an unpaired one with ``MISSING``. Reset clears the waiting frame end and the record of the open frame. The faults lie in the last entry of the short FIFO (V1, and V2, which is older than the change).
+
+A ring reader one frame ahead of the join is safe with one select, because the join keeps the geometry of the frame that it finishes in registers. So is a join that ends a cut frame while the reader is still in it, provided that the join waits until the select names the next frame. The fault is a reader two frames ahead (V3). At stagger 64 the join finishes a frame before the next-but-one short start of frame can arrive, unless the output is held far beyond 512 cycles, so we found no failing case there.
+
+We found no fault in the partitions. By the notes no output of a partition depends on one of its inputs. The input ready of ``inu_snr_front`` is a gate on registers of the front, every other signal leaves a flip-flop or a multiplexer of flip-flops, and in ``inu_tnr`` the pipeline enable, the take and the writer's pending code are formed in each partition from registers that cross the cut. The one combinational crossing runs from that input ready into the table counter of ``inu_snr_mean``. The 880 ps outside each port leave each side 1,292 ps (2,222 ps less 50 ps of uncertainty and 880 ps), so the two layouts would accept up to 2,584 ps for a path that has 2,172 ps. What keeps the crossing short is its depth (a gate on one side, an AND into a counter on the other), just as a registered port relies on the short path behind its register, and only ``make synth`` times the whole path, on the whole top before layout. The cuts add no register to the pixel path. The largest partition, ``inu_tnr_front``, has 34,504 cells from a synthesis of the partition alone, which leaves about 10,000 cells for the buffers that layout adds before the 45,000-cell limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1. A discarded short start of frame behind an overflow. Default build, ``WIDTH`` 3840, ``HEIGHT`` 8, stagger 2. The output is held from short line 2 of frame f. About two lines later the short FIFO holds 3,839 entries, the rest of the line in progress is dropped and the next line loses its first beat, so the rest of f is dropped and f stays open at the join. ``ENABLE`` is cleared before the long start of frame of f+1 and set again after its short one, so both are discarded, and ``sht_end`` takes the entry that the FIFO keeps for a start of frame. The long start of frame of f+2 takes a context (f+1 took none), the short one pairs, and its beat finds all 3,840 entries taken, so it is refused, although the interface note (Overflow) says that a short start of frame always finds room. Before the change the discarded start of frame left that entry free for f+2. The same happens when f+1 is discarded for want of a context. The notes give no outcome for a refused short start of frame whose pairing event has been taken. Built from them, the short-frame queue holds an entry for f+2 that has no marker in the FIFO, and from the next short start of frame on every short frame is joined with the long lines and the context of the frame before it, until reset.
+     - high
+     - Proposed, not yet made. ``sht_end`` never takes the kept entry. It waits in its register while ``MAX_WIDTH`` - 1 or more entries are taken, and a short start of frame that arrives meanwhile takes the kept entry and ends the frame in its place, as the architecture note (Stagger ring) already says for a full FIFO.
+     - Not covered. ``frame_end_waits_for_room`` in the ``inu_stg`` unit testbench makes the frame end wait for room. Whether a paired start of frame follows it there was not checked.
+   * - V2. Two short starts of frame in one output stall, older than the change. Default build, ``WIDTH`` 3840, ``HEIGHT`` 8, stagger 2. The output is held from about short line 6 of frame f-1, so the FIFO holds 3,839 entries when the short start of frame of f arrives. That beat takes the kept entry, the rest of f is dropped, and with the output still held the short start of frame of f+1 pairs and finds every entry taken. The stall needs to last only about one frame period (8 line pairs of 3,840 cycles), which the context budget of the interface note (Configuration and shadowing) allows for frames of that size. The outcome is that of V1. One kept entry covers one start of frame in a stall, not every start of frame that the input may bring during it.
+     - high
+     - Proposed, not yet made. Keep the last three entries for starts of frame, one for each context. Every short frame whose first beat waits in the FIFO holds a context until its end of frame has left the output, so a fourth start of frame finds no context and is discarded before it needs an entry. Ordinary beats then fill the FIFO to ``MAX_WIDTH`` - 3, and ``sht_end`` waits as in V1 while ``MAX_WIDTH`` - 3 or more entries are taken.
+     - Not covered. ``stall_overflow`` and ``sfifo_full_2686_13_37`` overflow the short FIFO. Whether a stall spans two short starts of frame in them was not checked.
+   * - V3. The ring reader two frames ahead of the join. Stagger 0, line pairs of 150 cycles, read latency 450 cycles. Frame f is 64x8. Its long line 7 ends about 1,080 cycles after its long start of frame. Frame f+1 is a short frame without a long frame, 64x8, which starts at cycle 1,130 and takes a new context with the committed settings. Firmware then writes ``WIDTH`` 128, ``HEIGHT`` 10 and ``APPLY``, and the long start of frame of f+2 at cycle 1,300 commits them. Its first long line shares the port with f+1, which ends at about cycle 1,450, and the short start of frame of f+2 pairs at about cycle 1,460. The reader has issued the last burst of f and passes f+1 without a read, because that frame needs no write response and no room in the read FIFO, and its eight descriptors fit beside the one of f. It starts f+2 at about cycle 1,460, or a few cycles after the last burst of f if that burst waits longer for its write response, and the shared select names the context of f+2. The join ends f 450 cycles or more after that burst, so at cycle 1,530 or later, and takes the geometry of f+1 from the struct, which shows 128 and 10. Each 32-beat line of f+1 is padded to 64 beats, the last beat of line 7 waits for the start of frame of f+2 because line 7 is not ``HEIGHT`` - 1, and f+1 leaves with lines of 128 pixels while every later unit takes ``WIDTH`` 64 from its context. With the widths the other way round the join finds 64-beat lines where it expects 32 beats. Nothing in the notes limits the reader's lead to one frame. A frame that needs reads cannot be passed this way, because eight lines of one burst do not fit in the read FIFO beside the burst that the join still reads.
+     - high
+     - Proposed, not yet made. The reader starts a frame only after the join has taken the geometry of the frame before it, so the select is never more than one frame ahead of the join and the reader still reads ahead into the next frame. Behind a frame without reads, this delays the first read of the next frame until the join starts the frame without reads.
+     - Not covered. ``missing_long`` has a short frame without a long frame. Whether the geometry changes around it at stagger 0 was not checked.
