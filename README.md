@@ -58,7 +58,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 23 minutes on two cores (1,366 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the final RTL, while a layout, `make synth` and `make gls` loaded the machine): lint 21 s, elab 29 s, test 744 s, coverage 4 s, formal 50 s, mutants 518 s, and it ended with `167 passed, 0 failed`, with `enable_clear_cut_short` reported as an expected failure. It has not been timed on an idle machine. The case `bw_4k60_tnr` came after that run and takes 93 s more on one core (its build is shared with the other cases of the default build).
+`.ci/run` took 30 minutes on two cores (1,794 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present RTL, while three layouts loaded the other cores): lint 17 s, elab 27 s, test 875 s, coverage 5 s, formal 68 s, mutants 802 s, and it ended with `174 passed, 0 failed`, with no expected failure. It has not been timed on an idle machine. The self-test of `syn/report.py` came after that run and takes about 2 s.
 
 ## Measured results
 
@@ -74,35 +74,35 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Companding error, code step 0.5 sigma | below 0.25 sigma at every level | worst 0.164 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | calculation: 450 MHz / (3,840 x 2,250 cycles), see known issues |
-| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.1 kbit (464,896 macro bits in 41 macros, 37,249 flip-flops) | `make synth` |
-| Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +512.6 ps | `make synth` |
-| Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6) | `make synth` |
+| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.1 kbit (464,896 macro bits in 41 macros, 37,250 flip-flops) | `make synth` |
+| Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +457.3 ps | `make synth` |
+| Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions | `make synth` |
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | met by `inu_mem`, `inu_rx` and `inu_stat` (with their reset timed) and `inu_stg`; `inu_mrg` routed, missing hold at BC by 8.5 ps; `inu_csr`, `inu_snr` and `inu_tnr` not routed (see Layout below) | `make pnr` |
-| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 33 s, run 88 s) | `make gls` |
-| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 37 s, run 868 s) | `make gls` |
-| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 16 of 16 RTL cover statements | `make coverage` |
+| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 53 s, run 127 s) | `make gls` |
+| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 55 s, run 1,111 s) | `make gls` |
+| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 18 of 18 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, seven deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the four builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
-| CI time, six targets | aims at half an hour | 1,366 s on two cores, other cores loaded | `.ci/run` |
+| CI time, six targets | aims at half an hour | 1,794 s on two cores, other cores loaded | `.ci/run` |
 
 The coverage figures are from the `.ci/run` above, one run of the whole suite with random initial state.
 
 ### Area
 
-`make synth` keeps the eight units apart. Each unit takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts). Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block has 304,325 cells, 40,288 µm² of standard cells, 37,249 flip-flops and 19,680 µm² of macros. Yosys's ABC does not give the same cells from run to run: three runs on the same `inu_snr` RTL gave 85,092, 86,072 and 84,918 cells, and two on the same `inu_stat` RTL 12,936 and 13,042. The table is from the last run.
+`make synth` keeps the eight units apart. Each unit takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts). Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block has 305,012 cells, 40,372 µm² of standard cells, 37,250 flip-flops and 19,680 µm² of macros. Yosys's ABC does not give the same cells from run to run: three runs on the RTL of `inu_snr` before its partitions gave 85,092, 86,072 and 84,918 cells, and two on the same `inu_stat` RTL 12,936 and 13,042. The table is from the last run, on the present RTL but for two wires of `inu_mrg` that only its assertions read. Synthesis drops them: Yosys's `equiv_make`, `equiv_simple` and `equiv_induct` proved all 66,158 points of `inu_mrg` with and without them equal, as synthesis reads it (`--ignore-assertions`, after `proc`, `flatten` and `memory`).
 
 | Unit | Cells | Flip-flops | Macros | Macro bits | Standard cells (µm²) | Macros (µm²) | Input bits | Output bits |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| inu_rx | 15,773 | 975 | 0 | 0 | 1,773 | 0 | 1,238 | 165 |
-| inu_stg | 21,062 | 3,394 | 13 | 137,216 | 2,884 | 5,739 | 295 | 333 |
+| inu_rx | 15,662 | 977 | 0 | 0 | 1,767 | 0 | 1,238 | 166 |
+| inu_stg | 21,084 | 3,395 | 13 | 137,216 | 2,881 | 5,739 | 271 | 331 |
 | inu_mem | 2,153 | 569 | 0 | 0 | 353 | 0 | 628 | 415 |
-| inu_mrg | 32,906 | 3,572 | 8 | 65,536 | 4,388 | 2,752 | 348 | 51 |
-| inu_tnr | 79,870 | 11,791 | 4 | 24,576 | 11,172 | 1,009 | 577 | 327 |
-| inu_snr | 84,918 | 6,386 | 8 | 196,608 | 10,684 | 8,250 | 342 | 49 |
-| inu_stat | 13,042 | 2,372 | 8 | 40,960 | 1,942 | 1,930 | 111 | 76 |
-| inu_csr | 54,577 | 8,186 | 0 | 0 | 7,091 | 0 | 197 | 2,229 |
+| inu_mrg | 32,696 | 3,572 | 8 | 65,536 | 4,369 | 2,752 | 348 | 51 |
+| inu_tnr | 79,650 | 11,791 | 4 | 24,576 | 11,172 | 1,009 | 577 | 327 |
+| inu_snr | 86,254 | 6,386 | 8 | 196,608 | 10,793 | 8,250 | 342 | 49 |
+| inu_stat | 13,002 | 2,372 | 8 | 40,960 | 1,947 | 1,930 | 111 | 76 |
+| inu_csr | 54,487 | 8,184 | 0 | 0 | 7,087 | 0 | 195 | 2,204 |
 | top level | 24 | 4 | 0 | 0 | 3 | 0 | | |
 
 `inu_tnr` keeps every setting that feeds its arithmetic in its own registers behind the settings port (163 flip-flops), because the path from the port into its blend pipeline missed setup by 7.2 ps at WC after global routing.
