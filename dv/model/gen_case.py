@@ -521,6 +521,9 @@ class Builder:
             elif kind == "status":
                 self.idle(action.get("wait", 0))
                 self.snapshot("status", action)
+            elif kind == "ctx_free":
+                self.snapshot("ctx_free", action)
+                self.cycle += int(action.get("wait", 2000))
             elif kind == "idle":
                 self.idle(action["cycles"])
             elif kind == "write":
@@ -567,7 +570,18 @@ class Runner(im.Model):
                 "frame_status": self.frame_status,
                 "frame_status_late": self.frame_status_late,
                 "published": list(self.published),
+                "open": self.holds_context(),
             }
+
+    def holds_context(self):
+        """Whether an accepted frame still holds its context: a short frame not yet sent, or a
+        long frame that is neither released nor paired with one."""
+        if self.shorts:
+            return True
+        lf = self.ex[im.LONG].frame
+        if self.ex[im.LONG].state == "frame" and lf is not None and not lf.closed and not lf.released:
+            return True
+        return any(not lf.released and not lf.paired for lf in self.longs)
 
 
 def case_max_width(case):
@@ -591,8 +605,18 @@ def expand_checks(cmds, snaps, case):
             # match that of the second run, in which the count is reached and one read ends the poll
             out.append(("R", regs.ADDR["FRAME_STATUS"], 0, 0))
             continue
-        out.append(("P", regs.ADDR["FRAME_STATUS"], count << 16, 0xFFFF0000, POLL_TIMEOUT))
+        if what == "ctx_free" and snap["open"]:
+            raise RuntimeError("ctx_free check while the model still has a frame that holds a context")
+        if what == "ctx_free" and case.get("learning"):
+            out.append(("R", regs.ADDR["FRAME_STATUS"], 0, 0))
+        else:
+            out.append(("P", regs.ADDR["FRAME_STATUS"], count << 16, 0xFFFF0000, POLL_TIMEOUT))
         if what == "poll":
+            continue
+        if what == "ctx_free":
+            # Every frame has left and had time for its reference writes, so no context is busy
+            out.append(("I", int(action.get("wait", 2000))))
+            out.append(("R", regs.ADDR["STATUS"], 0, 0x7))
             continue
         if what == "status":
             # The error classes of the frame that left last, except those the case leaves open.
