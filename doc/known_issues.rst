@@ -9,6 +9,11 @@ Targets
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60`` and ``bw_4k60_tnr``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
+Failing tests
+-------------
+
+- ``enable_clear_cut_sfifo_full`` (build 1280, 10, 8, seed 78) fails in its first run at the context check after frame 7, where ``STATUS`` reads 0x2A, so one context stays held. In the second output stall (15,000 cycles) the short FIFO is full and frame 4 has lost the tail of line 12 and its lines from line 13 on. Frame 5's short start of frame arrives while ``ENABLE`` is clear (cycle 51,370) and ends frame 4, ``ENABLE`` is set again, and frame 6 takes both starts of frame (short at cycle 52,682) while the FIFO is still full. By the interface note (Overflow) a short start of frame always finds room, so frame 6 must leave as one line with ``OVERFLOW``. It never leaves. Output frame 4 starts at cycle 62,891, after frame 7's short start of frame, where the model expects frame 6 from line 0 beat 0. It has 32 lines and the error bit set, and it is frame 7's short exposure merged with frame 6's long exposure: every pixel matches the model when frame 7's long lines are replaced by frame 6's. A copy of the case that ends after the first stall, run outside the suite, passes both runs, so a start of frame discarded while the FIFO is full does end the frame. A copy on the default build with 1024-pixel lines in which frame 5's starts of frame are taken (a one-beat short frame) lost frame 6 in the same way, so the fault is a second short start of frame within one stall that keeps the FIFO full, not the discard. The FIFO keeps one entry for a start of frame, and the interface note promises room to every one. Either the block keeps room for each start of frame that a stall can bring, or the note states what a second one loses and how its context is freed.
+
 Layout and gate-level check
 ---------------------------
 
@@ -55,8 +60,8 @@ Weaknesses
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
 - The settings copies of the frame contexts are not proved, and the ``inu_mem`` wait bounds are proved only with an always-ready memory.
 - In one random case outside the suite (dense timing, 64-pixel lines, temporal filter on, memory at 90%), the block counted one overflow and flagged the frame bad, and the output had the long exposure absent from line 3 beat 3 onward, while the memory saw lines 0 to 9 of that long frame written. Its seed and settings were not recorded. The overflow campaign (verification note, Stress runs) ran 1,855 cases in that setting. Of them, 95 overflowed, most losing the rest of a long frame from line 3 or 4, and every one followed the Errors section in output, DRAM and counters once the two rules that the campaign brought to light were stated. No long exposure was lost inside a line. The first differing beat of an overflowing frame lay inside its line in 45 of 301 overflowing cases and above the dropped line in 83, because the merge and the filters reach neighbouring pixels, so a first difference at line 3 beat 3 does not by itself show such a loss. The original case stays unexplained.
-- The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified. A long line that lost its tail may be written in part or not at all, so a run of such lines ending in a dropped rest gives the same outcome as the rest dropped from the first of them, and the kinds of drop that a case expects are the explanation that the search finds first.
-- The model has no timing, so a case names the point where the join has finished a short frame that ended early (``join_end``) and polls there until that frame has left. Where a case names none, the model writes every long line of that frame to the ring, which holds only when the long frame ends first. That is so in every overflow case, because a short frame whose rest was dropped ends only at the next short start of frame, which legal traffic sends after the next long start of frame. No case sends a short start of frame while the long frame of a short frame whose rest was dropped still arrives, so the discard of the later long lines is run only through a frame cut short (``cut_long_lead``).
+- The overflow check learns where beats were dropped from the output of a first run, so a drop that changes no output pixel and no DRAM byte is not pinned down, and only the visible outcome is checked. The short FIFO drops are bounded from below by the beats that the FIFO must hold, and in the output-stall cases from above with an allowance of 128 beats between the FIFO and the port, which the interface note does not state. With the spatial filter on, the case adds the two lines that the filter holds (384 beats in all at 256 pixels in ``enable_clear_cut_sfifo_full``). Long drops are checked by the output and every DRAM byte but not bounded, because the ring write buffer is not specified. A long line that lost its tail may be written in part or not at all, so a run of such lines ending in a dropped rest gives the same outcome as the rest dropped from the first of them, and the kinds of drop that a case expects are the explanation that the search finds first.
+- The model has no timing, so a case names the point where the join has finished a short frame that ended early (``join_end``) and polls there until that frame has left. Where a case names none, the model writes every long line of that frame to the ring, which holds only when the long frame ends first. That is so in every overflow case, because a short frame whose rest was dropped ends only at the next short start of frame, which legal traffic sends after the next long start of frame. No case sends a short start of frame while the long frame of a short frame whose rest was dropped still arrives, so the discard of the later long lines is run only through a frame cut short (``cut_long_lead``, and ``enable_clear_cut_lead``, where the start of frame that cuts it arrives while ``ENABLE`` is clear).
 - The spatial filter's weight table is ready 51 cycles after a frame's first beat is taken and first read 74 cycles after it at the smallest ``WIDTH`` of 64. Nothing stops firmware from programming a ``WIDTH`` below 42, and the first windows of such a frame would read a partly built table. Only the assertion ``table_ready_at_use`` of ``inu_snr_wgt`` would show it, and no test runs such a width. Any ``WIDTH`` below 64 is already outside the range of the register map, and no test checks the promise of the interface note for fields outside their range (never a hang, a lost beat or a broken frame structure).
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
 - The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.

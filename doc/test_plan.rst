@@ -83,7 +83,7 @@ Features and cases
      - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
    * - Short frame ended by a short start of frame that is discarded, while ``ENABLE`` is clear or with every context held, cut mid-line or between lines, after a whole frame, without a long frame, as the last frame before the input stops, and with the short FIFO full
-     - ``enable_clear_cut_short``, ``unit/rx`` (the frame end expected from the testbench's own rule, on both exposures), ``discarded_sof_ends_frame`` and ``frame_end_waits_for_room`` in the ``inu_stg`` unit testbench
+     - ``enable_clear_cut_short``, ``enable_clear_cut_lead`` (a short frame cut between lines 4 and 5 while its long frame leads by 8 lines, with a join end and a poll, so that the frame leaves before its long frame ends), ``enable_clear_discard_b2b`` (the discarded short start of frame that ends a frame cut mid-line is followed three cycles later by another with no short frame open, then by a frame whose starts of frame are both discarded and in which ``ENABLE`` is set again before short line 3. A poll checks that only the cut frame has left, and ``STATUS.CTX_BUSY`` is read at 0), ``enable_clear_cut_sfifo_full`` (output stalls that fill the short FIFO and drop the rest of a frame, and last past a short start of frame that arrives while ``ENABLE`` is clear, which must end that frame. In the second stall a frame with both starts of frame taken follows the discarded one, see the known-issues list), ``unit/rx`` (the frame end expected from the testbench's own rule, on both exposures), ``discarded_sof_ends_frame`` and ``frame_end_waits_for_room`` in the ``inu_stg`` unit testbench
      -
    * - Overflow of the short FIFO and recovery
      - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_long_sof_s2`` and ``overflow_long_sof_s0`` (a long frame dropped from its first beat, at stagger 2 and 0), ``overflow_long_rest_early`` (a long frame dropped from line 2 at stagger 8, still paired), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines. The frame must not leave before the next short start of frame, and every line of its long frame is written to the ring)
