@@ -188,10 +188,12 @@ def learn(case, rundir):
 
 
 # BOUNDS
-# A short beat is dropped only when the short FIFO holds MAX_WIDTH - 1 beats. The FIFO holds at
-# most the short beats taken in less the beats taken at the output, so that difference must
-# reach MAX_WIDTH - 1 at the first drop of each line. With a backlog given, the output side
-# holds at most that many beats between the FIFO and the port, which bounds the drop from above.
+# A short beat is dropped only when the short FIFO holds MAX_WIDTH - 2 beats, because its last two
+# entries are kept for starts of frame. The FIFO holds at most the short beats taken in less the
+# beats taken at the output, so that difference must reach MAX_WIDTH - 2 at the first drop of
+# each line. With a backlog given, the output side holds at most that many beats between the FIFO
+# and the port, and the FIFO at most MAX_WIDTH, which bounds the drop from above.
+SOF_KEPT_ENTRIES = 2
 def short_beat_cycles(rundir):
     rows = read_log(os.path.join(rundir, "in.txt"), 4)
     return [int(cycle) for cycle, dest, _, _ in rows if dest == "1"]
@@ -243,11 +245,12 @@ def check_bounds(case, b, events, drops, rundir, found):
         fill = taken_in - taken_out
         text = "short frame %s line %d beat %d at cycle %d: %d beats in, %d out" % (
             tag, n, beat, cycle, taken_in, taken_out)
-        if fill < b.max_width - 1:
-            raise Failure(text + ", so the short FIFO held fewer than MAX_WIDTH - 1 = %d beats"
-                          % (b.max_width - 1))
-        if "backlog" in spec and fill > b.max_width - 1 + int(spec["backlog"]):
-            raise Failure(text + ", more than MAX_WIDTH - 1 beats and a backlog of %d" % int(spec["backlog"]))
+        limit = b.max_width - SOF_KEPT_ENTRIES
+        if fill < limit:
+            raise Failure(text + ", so the short FIFO held fewer than MAX_WIDTH - %d = %d beats"
+                          % (SOF_KEPT_ENTRIES, limit))
+        if "backlog" in spec and fill > b.max_width + int(spec["backlog"]):
+            raise Failure(text + ", more than MAX_WIDTH beats and a backlog of %d" % int(spec["backlog"]))
         reports.append(text)
     return reports
 

@@ -271,19 +271,23 @@ module inu_stg
   logic end_push;
   logic [EntryW-1:0] push_data;
 
-  // One entry stays free for a start of frame, so a new short frame is not
-  // refused after its frame event has been queued.
-  assign sht_ready_o = sht_i.sof ? (level < LevelW'(MAX_WIDTH)) : (level < LevelW'(MAX_WIDTH - 1));
+  // The last entries are kept for starts of frame, so a short frame is never refused after its
+  // frame event has been queued. A beat at the fill limit belongs to a frame that holds one of
+  // the contexts until it has left the output, so only CtxN - 1 further frames can start.
+  localparam int unsigned SofKeep = CtxN - 1;
+  logic below_limit;
+
+  assign below_limit = (level < LevelW'(MAX_WIDTH - SofKeep));
+  assign sht_ready_o = sht_i.sof ? (level < LevelW'(MAX_WIDTH)) : below_limit;
   assign sht_push = sht_valid_i && sht_ready_o;
 
   // FRAME END MARKER
   // A discarded short start of frame enters as a start-of-frame marker without its line
-  // marker, which ends the join's frame and is then dropped. It shares the start of frame's
-  // entry and waits for room rather than be lost, because nothing else would end the frame.
-  // A short beat pushed while it waits can only be a new start of frame, which ends the
-  // frame itself.
+  // marker, which ends the join's frame and is then dropped. It takes no kept entry and waits
+  // for room rather than be lost, because nothing else would end the frame. A short beat
+  // pushed while it waits can only be a new start of frame, which ends the frame itself.
   assign end_want = sht_end_i || end_pend_q;
-  assign end_push = end_want && !sht_valid_i && (level < LevelW'(MAX_WIDTH));
+  assign end_push = end_want && !sht_valid_i && below_limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,9 +393,14 @@ module inu_stg
   `INU_ASSERT(sfifo_level_bound, level <= LevelW'(MAX_WIDTH))
   `INU_ASSERT(select_one_ahead, cfg_sel_q == head_ctx)
   `INU_ASSERT(end_not_with_beat, !(sht_end_i && sht_valid_i))
+  `INU_ASSERT(end_leaves_kept_entries, !(end_push && (level >= LevelW'(MAX_WIDTH - SofKeep))))
+  `INU_ASSERT(end_waits_for_sof, !(end_pend_q && sht_valid_i && !sht_i.sof))
+  `INU_ASSERT(sof_finds_room, !(sht_valid_i && sht_i.sof && !sht_ready_o))
   `INU_COVER(cover_short_refused, sht_valid_i && !sht_ready_o)
   `INU_COVER(cover_frame_end_marker, end_push)
   `INU_COVER(cover_frame_end_waits, end_pend_q)
+  `INU_COVER(cover_frame_end_replaced, end_pend_q && sht_push)
+  `INU_COVER(cover_last_kept_entry, sht_push && (level == LevelW'(MAX_WIDTH - 1)))
   `INU_COVER(cover_long_refused, lng_valid_i && !lng_ready_o)
   `INU_COVER(cover_cut_frame_release, frame_end && (frame_end_line < head_lines))
   `INU_COVER(cover_bad_line_skipped, skip)

@@ -464,6 +464,7 @@ module tb_inu_stg;
   bit release_pending;
   bit end_pending;
   bit end_waited;  // a frame end found the short FIFO full
+  bit end_replaced;  // a short start of frame ended the frame in place of a waiting frame end
   int lng_sent_u;
   int lng_sent_n;
   int sht_sent_u;
@@ -511,7 +512,7 @@ module tb_inu_stg;
   task automatic drive_idle();
     lng_valid <= 1'b0;
     sht_valid <= 1'b0;
-    sht_end   <= 1'b0;
+    sht_end <= 1'b0;
     lng_abort <= 1'b0;
     fev <= '{kind: FEV_NONE, ctx: '0};
   endtask
@@ -742,7 +743,8 @@ module tb_inu_stg;
     out_stall = (stall_out_unit >= 0) &&
                 (lu <= stall_out_unit || stall_out_end == 0 || longint'(cycle) < stall_out_end);
     if (rst_ni && u_dut.u_queue.used == 8'(RingSlots)) ring_full_seen = 1;
-    if (rst_ni && sht_end && sfifo_level == ColW'(MAX_WIDTH)) end_waited = 1;
+    if (rst_ni && u_dut.end_pend_q) end_waited = 1;
+    if (rst_ni && u_dut.end_pend_q && sht_valid && sht_beat.sof && sht_ready) end_replaced = 1;
   end
 
   always @(posedge clk_i) begin
@@ -1086,10 +1088,10 @@ module tb_inu_stg;
       lat_max = 60;
       add_unit(1, 1, 0, 32, 4);
       add_unit(1, 1, 64, 32, 128);
-      stall_out_unit = 1;
+      stall_out_unit  = 1;
       stall_out_extra = 1000;
-      stall_out_end = 0;
-      ring_full_seen = 0;
+      stall_out_end   = 0;
+      ring_full_seen  = 0;
       fork
         run_units("ring_full_start");
         begin
@@ -1378,6 +1380,54 @@ module tb_inu_stg;
       join_any
       disable fork;
       if (!end_waited) fail("frame_end_waits_for_room: the frame end found room");
+      stall_out_unit = -1;
+
+      // The frame end of a discarded start of frame waits behind a full short FIFO, and the
+      // paired short start of frame that follows in the same output stall must still find room.
+      // It ends the frame in place of the frame end. The stall ends with the long frame of that
+      // start of frame, so that the next start of frame finds the FIFO draining.
+      new_scenario();
+      add_unit(0, 1, 0, MaxB, MaxH - 2);
+      u_end[0] = 1;
+      add_unit(1, 1, 0, 32, 8);
+      add_unit(1, 1, 1, 32, 8);
+      stall_out_unit = 1;
+      stall_out_extra = 0;
+      stall_out_end = 0;
+      end_replaced = 0;
+      fork
+        run_units("frame_end_leaves_sof_entry");
+        begin
+          repeat (200_000) @(posedge clk_i);
+          $display("TEST FAILED: frame_end_leaves_sof_entry hung at check unit %0d row %0d", cu,
+                   cr);
+          $fatal(1);
+        end
+      join_any
+      disable fork;
+      if (!end_replaced) fail("frame_end_leaves_sof_entry: no start of frame replaced the end");
+      stall_out_unit = -1;
+
+      // Two paired short starts of frame in one output stall with the short FIFO full. Each
+      // must find room, and the frames after the stall must match.
+      new_scenario();
+      add_unit(0, 1, 0, MaxB, MaxH - 2);
+      add_unit(1, 1, 0, 32, 8);
+      add_unit(1, 1, 0, 32, 8);
+      add_unit(1, 1, 1, 32, 8);
+      stall_out_unit  = 2;
+      stall_out_extra = 200;
+      stall_out_end   = 0;
+      fork
+        run_units("two_sof_in_stall");
+        begin
+          repeat (200_000) @(posedge clk_i);
+          $display("TEST FAILED: two_sof_in_stall hung at check unit %0d row %0d", cu, cr);
+          $fatal(1);
+        end
+      join_any
+      disable fork;
+      if (sfifo_peak != MAX_WIDTH) fail("two_sof_in_stall: the short FIFO never filled");
       stall_out_unit = -1;
       p_idle = 20;
       allow_refuse = 0;
