@@ -261,6 +261,7 @@ module inu_stg_join
   `INU_ASSERT_HOLD(pair_hold, pair_valid_o, pair_ready_i, pair_o)
   `INU_ASSERT(eof_on_eol, !(pair_valid_o && pair_o.eof && !pair_o.eol))
   `INU_ASSERT(sof_has_frame, !(!frame_q && sht_valid_i && h_sof && !h_end && !head_valid_i))
+  `INU_ASSERT(frame_at_queue_head, !frame_q || (head_valid_i && (head_ctx_i == ctx_q)))
   `INU_ASSERT(end_never_joined, !(beat_go && h_end && !is_pad))
   `INU_ASSERT(long_pop_valid, !(lng_pop_o && !lng_valid_i))
   `INU_ASSERT(desc_pop_valid, !(desc_pop_o && !desc_valid_i))

@@ -507,5 +507,7 @@ module inu_stg_rd
   `INU_ASSERT(lng_no_underflow, !(lng_pop_i && !lng_valid_o))
   `INU_ASSERT(no_decide_without_head, !((state_q == RD_DECIDE) && !head_valid_i))
   `INU_ASSERT(size_of_head, (state_q == RD_SIZE) |-> cfg_ready)
+  `INU_ASSERT(frame_at_queue_head,
+              (state_q inside {RD_IDLE, RD_SIZE}) || (head_valid_i && (head_ctx_i == ctx_q)))
 
 endmodule

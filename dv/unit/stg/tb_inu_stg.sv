@@ -465,6 +465,7 @@ module tb_inu_stg;
   bit end_pending;
   bit end_waited;  // a frame end found the short FIFO full
   bit end_replaced;  // a short start of frame ended the frame in place of a waiting frame end
+  int ends_behind_two;  // frames ended at the join with two more short frames queued
   int lng_sent_u;
   int lng_sent_n;
   int sht_sent_u;
@@ -745,6 +746,7 @@ module tb_inu_stg;
     if (rst_ni && u_dut.u_queue.used == 8'(RingSlots)) ring_full_seen = 1;
     if (rst_ni && u_dut.end_pend_q) end_waited = 1;
     if (rst_ni && u_dut.end_pend_q && sht_valid && sht_beat.sof && sht_ready) end_replaced = 1;
+    if (rst_ni && u_dut.frame_end && u_dut.u_queue.sfq_count_q == 3'd3) ends_behind_two++;
   end
 
   always @(posedge clk_i) begin
@@ -1431,6 +1433,34 @@ module tb_inu_stg;
       stall_out_unit = -1;
       p_idle = 20;
       allow_refuse = 0;
+
+      // A frame without a long exposure between two paired frames, with a read latency of 1 us
+      // at stagger 0, so that the next paired frame has committed another geometry and queued
+      // behind it before the join has finished the frame before. Each frame must keep its own
+      // width and height, first with the widths rising and then falling.
+      new_scenario();
+      p_idle = 0;
+      p_ready = 100;
+      p_mem_ready = 100;
+      lat_min = 400;
+      lat_max = 450;
+      add_unit(1, 1, 0, 32, 8);
+      add_unit(0, 1, 0, 32, 8);
+      add_unit(1, 1, 0, 64, 10);
+      add_unit(1, 1, 0, 64, 10);
+      add_unit(0, 1, 0, 64, 10);
+      add_unit(1, 1, 0, 32, 8);
+      ends_behind_two = 0;
+      run_units("geometry_behind_absent");
+      $display("geometry_behind_absent: %0d frame ends with two frames queued", ends_behind_two);
+      if (ends_behind_two < 2) begin
+        fail($sformatf(
+             "geometry_behind_absent: %0d frame ends with two frames queued", ends_behind_two));
+      end
+      wait_ring_empty("geometry_behind_absent");
+      p_idle  = 20;
+      lat_min = 20;
+      lat_max = 60;
 
       // reset in mid-traffic, then clean frames
       new_scenario();
