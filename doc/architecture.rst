@@ -143,7 +143,7 @@ A consumer points its select at a frame's context when that frame's first beat i
 
 ``inu_rx`` conditioning drains. Its input stage reads the black and clip levels and the next stage reads the knots, and a beat leaves either stage only when the struct shows its context. The select names the oldest beat that still reads settings, so a new frame's first beat waits in the input stage for two cycles while the last beat of the previous frame leaves the knot stage.
 
-The ring reader and the join of ``inu_stg`` read the geometry once, at the frame's start, into registers. Both start a frame at the head of the short-frame queue, so they share one select, which follows that head one cycle ahead, and a frame start waits at most one cycle for its struct.
+The ring reader and the join of ``inu_stg`` read the geometry once, at the frame's start, into registers. Both work on the frame at the head of the short-frame queue, so they share one select, which follows that head one cycle ahead, and a frame start waits at most one cycle for its struct. The head moves on only when the join ends its frame, and the reader waits for that end after a frame's last line (Stagger ring), so the select never names a frame beyond the one that the join finishes. The reader has nothing to read for a frame without a long exposure, but it still cannot pass that frame before the join has ended it, and neither unit needs a copy of the select.
 
 ``inu_mrg`` takes a second select for the ghost table, which its blend reads 17 registers behind the input, because the select costs four flip-flops where a copy would cost 144 and a drain about 17 cycles at every frame start. Its early fields are kept once, for stages 1 to 3, and a frame's first beat passes two front registers while they arrive, so it waits only behind a previous frame still in those stages, for at most two cycles. ``inu_stat`` never holds a beat, because it points its select at a start of frame as that beat passes the tap and reads settings in its second register, or already in its first for the later beats of the frame.
 
@@ -168,7 +168,7 @@ Every unit, or every partition of a partitioned unit, is laid out as its own top
    * - ``inu_stg``
      - ``sht_i``
      - ``sht_ready_o``
-     - The ingress link answers in the cycle of the beat. A short start of frame may take the FIFO entry kept for it, so the ready depends on the beat's start-of-frame bit.
+     - The ingress link answers in the cycle of the beat. A short start of frame may take the FIFO entries kept for it, so the ready depends on the beat's start-of-frame bit.
    * - ``inu_stg``
      - ``lng_i``
      - ``lng_ready_o``
@@ -295,7 +295,7 @@ Long lines are packed at ``IN_BITS`` a pixel into bursts, each line from a burst
 
 The ring reader reads the lines of the paired frame at the head of the short-frame queue, in order, each line once, skipping bad lines. A read burst is requested only after the write response of that burst, and only when the read FIFO has room for it. A slot is freed when its last read burst has returned, or when it is skipped or released. Slots are freed in order, so a free pointer that only advances keeps the ring simple.
 
-The reader works on one line at a time. At the start of each frame it waits until its struct shows the head frame's context, spends three cycles on the frame's geometry, then decides the lines in order:
+The reader works on one line at a time. At the start of each frame it waits until its struct shows the head frame's context, spends three cycles on the frame's geometry, then decides the lines in order. After the last line it waits until the join ends the frame, so the first long beat of the next frame reaches the join one memory round trip after that end at the earliest. The lines are decided as follows:
 
 - A closed line with its bad bit set is skipped, and its slot is freed at once, even while some of its writes are still in flight.
 - A line beyond the lines written is absent once its long frame is closed, and the reader waits until then.
@@ -309,7 +309,7 @@ A freed slot is marked in a table and the free pointer passes marked slots in or
 
 Freeing a bad or released line with its writes in flight is safe because the slot is taken again only after every write of its previous line has been answered. The writer holds only a few lines that wait for write responses, because its 16 write tags, 4 buffered bursts and 4 lines in the packer bound them to a few dozen, against 128 slots. Ring writes share one ID, so a new line's writes are performed after the old ones. The bad bits name a slot by its index and the write-response pointer is compared modulo 256, and both rely on the same bound.
 
-The join pops a short beat only when the long beat for it is at the head of the read FIFO, or when the long line is known absent (not written and the long frame closed, a bad slot, or an unpaired frame). Line and frame structure at the join come from the start-of-line and start-of-frame markers in the short FIFO. ``sht_end`` enters the FIFO as a start-of-frame marker without its start-of-line marker and without pixels. It ends the join's frame as a start of frame would and is then dropped, or is dropped at once between frames. Like a start of frame it may take the last FIFO entry. When even that entry is taken it waits in a register, and a short start of frame that arrives meanwhile ends the frame in its place. A line that ends early is padded with its last beat. The last beat of a line is held until the next marker shows whether it ends the frame, unless it is line ``HEIGHT`` - 1. At the end of a frame the join releases the long entry and its unread slots.
+The join pops a short beat only when the long beat for it is at the head of the read FIFO, or when the long line is known absent (not written and the long frame closed, a bad slot, or an unpaired frame). Line and frame structure at the join come from the start-of-line and start-of-frame markers in the short FIFO. ``sht_end`` enters the FIFO as a start-of-frame marker without its start-of-line marker and without pixels. It ends the join's frame as a start of frame would and is then dropped, or is dropped at once between frames. It counts against the fill limit of the short FIFO like any other beat (interface note, Input stream), so it never takes an entry kept for a start of frame, and while the FIFO is at that limit it waits in a register. A short start of frame that arrives meanwhile takes a kept entry and ends the frame in its place, and the waiting end is dropped. A line that ends early is padded with its last beat. The last beat of a line is held until the next marker shows whether it ends the frame, unless it is line ``HEIGHT`` - 1. At the end of a frame the join releases the long entry and its unread slots.
 
 Reference buffers
 -----------------

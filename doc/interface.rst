@@ -140,7 +140,7 @@ The long exposure must lead. Long line n+S must start before short line n starts
 
 No horizontal blanking is needed. Long starts of frame must be at least 1,300 cycles apart (see Configuration and shadowing). The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
 
-The output may be stalled. Beats that wait for the output are held in the short FIFO, which holds ``MAX_WIDTH`` beats. Its last entry is kept for a start of frame, so that a frame's first beat is never refused while the frame's pairing event has been taken, and other beats fill it to ``MAX_WIDTH`` - 1. Legal traffic needs at most about 1,100 beats for the memory round trip at stagger 0 and up to ``MAX_WIDTH``/2 beats for the spatial filter's flush at the end of a frame. The output may therefore hold ``m_axis_tready_i`` low for up to 512 cycles at a time, provided that over every input line period it takes beats at least as fast as short beats arrive. A longer stall overflows the short FIFO, with the outcome given under Errors. The stalls that one frame sees must also fit the context budget under Configuration and shadowing, which is the tighter limit at short frame periods.
+The output may be stalled. Beats that wait for the output are held in the short FIFO, which holds ``MAX_WIDTH`` beats. Its last two entries are kept for short starts of frame, so that a frame's first beat is never refused while the frame's pairing event has been taken, and other beats fill it to ``MAX_WIDTH`` - 2. Two entries are enough because the newest beat at that limit belongs to a frame that holds one of the three contexts until its end of frame has left the output, so at most two more short frames can start before the FIFO drains, and a later short start of frame finds no free context. Legal traffic needs at most about 1,100 beats for the memory round trip at stagger 0 and up to ``MAX_WIDTH``/2 beats for the spatial filter's flush at the end of a frame. The output may therefore hold ``m_axis_tready_i`` low for up to 512 cycles at a time, provided that over every input line period it takes beats at least as fast as short beats arrive. A longer stall overflows the short FIFO, with the outcome given under Errors. The stalls that one frame sees must also fit the context budget under Configuration and shadowing, which is the tighter limit at short frame periods.
 
 Output stream
 -------------

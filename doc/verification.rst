@@ -92,7 +92,7 @@ Where a buffer first fills depends on timing that the model does not have, so th
 
 - The first run compares the frames before the first overflowing frame and the DRAM addresses, and logs every input and output beat with its cycle.
 - ``overflow.py`` compares the logged output with the model frame by frame. At each departure it tries single drops at the start of that line and the two lines on either side, of either exposure, and the tails of those lines, each replayed from a copy of the model, and keeps the drop that moves the departure furthest, until the whole output matches. A departure in a frame that the case does not name, or one that no drop explains, fails.
-- Each short drop is checked against the FIFO. The short beats taken in, less the beats taken at the output by that cycle, must reach ``MAX_WIDTH`` - 1, and with a ``backlog`` they must not pass ``MAX_WIDTH`` - 1 plus the backlog.
+- Each short drop is checked against the FIFO. The short beats taken in, less the beats taken at the output by that cycle, must reach the fill limit of ``MAX_WIDTH`` - 2, and with a ``backlog`` they must not pass ``MAX_WIDTH`` plus the backlog, because the entries kept for starts of frame can hold two more beats.
 - The second run gives the model those drops and compares every output beat, every DRAM byte and every counter. Its output log must equal that of the first run cycle for cycle.
 
 A wrong drop fails the second run. We gave second runs wrong drops by hand, on copies of their run folders: ``stall_overflow`` with its frame ended one line early, one line late, or padded from one beat early, ``overflow_tnr_line`` with its frame ended after the padded line or with no drop at all, ``stall_mem_overflow`` with one long line fewer dropped, and ``overflow_dense_tnr`` with one long line more dropped or only a tail dropped. Each failed at the first differing output beat or ring byte, and the learned drops passed. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.
@@ -158,7 +158,7 @@ The cases name four builds: the default, the two ends of the tested ranges, (128
 
 - ``smoke_2686_13_37``: both filters on, a 66-pixel and a full-width frame pair on a log gradient that clips the long exposure.
 - ``limits_2686_13_37``: programmed black levels and knots at 13 bits, ratio 10.9, ghost detection, both filters, two full-width frames of 8 lines with the second filtered at ``DX`` 64 and ``DY`` -2 and its statistics read back, then two 66 x 40 frames at stagger 37 (``MAX_STAGGER``) and 36, the second filtered.
-- ``sfifo_full_2686_13_37``: an output stall that fills the short FIFO to ``MAX_WIDTH`` - 1 and overflows it, on 254-pixel lines at stagger 37, then good frames (``SFIFO_PEAK`` read back at 2,685).
+- ``sfifo_full_2686_13_37``: an output stall that fills the short FIFO to ``MAX_WIDTH`` - 2 and overflows it, on 254-pixel lines at stagger 37, then good frames (``SFIFO_PEAK`` read back at 2,684).
 
 The runner keeps as many jobs going as the process has cores, and each build compiles on one core. The builds of the top go first because they take longest, and the cases of a build start when it is done. The unit testbenches run for seconds, so their C++ is compiled without optimization, and their loops are unrolled only up to 16 iterations, because Verilator's unroller otherwise spends two minutes on the loops of the ``tb_inu_stg`` memory model. Where ccache is installed, every build goes through it with its cache in ``build/ccache``. The Verilator runtime and the precompiled headers are then compiled once, and the mutant copies reuse them.
 

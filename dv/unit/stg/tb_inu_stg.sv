@@ -1355,7 +1355,7 @@ module tb_inu_stg;
       if (refused_long == 0 || refused_short == 0) fail("no refused beats in the overflow runs");
 
       // The frame end of a discarded start of frame finds the short FIFO full. A stalled
-      // output lets a frame fill the FIFO and lose its rest, and a one-beat frame takes the
+      // output lets a frame fill the FIFO and lose its rest, and a one-beat frame takes an
       // entry kept for a start of frame. Its end must wait for room, not be lost.
       new_scenario();
       p_idle = 0;
