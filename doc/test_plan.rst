@@ -73,6 +73,12 @@ Features and cases
    * - Error responses on each stream
      - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr``
      - ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``
+   * - Two paired short starts of frame in one output stall with the short FIFO at its fill limit, each taking an entry kept for it, then exact frames
+     - ``two_sof_in_stall`` in the ``inu_stg`` unit testbench
+     -
+   * - Geometry changed around a frame without a long exposure at stagger 0 and 1 µs latency, with two frames queued behind the one that the join finishes, widths rising and then falling
+     - ``geometry_behind_absent`` in the ``inu_stg`` unit testbench
+     -
    * - Ring full at the start of a frame, every slot answered
      - ``ring_full_start`` in the ``inu_stg`` unit testbench
      -
@@ -83,7 +89,7 @@ Features and cases
      - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
    * - Short frame ended by a short start of frame that is discarded, while ``ENABLE`` is clear or with every context held, cut mid-line or between lines, after a whole frame, without a long frame, as the last frame before the input stops, and with the short FIFO full
-     - ``enable_clear_cut_short``, ``unit/rx`` (the frame end expected from the testbench's own rule, on both exposures), ``discarded_sof_ends_frame`` and ``frame_end_waits_for_room`` in the ``inu_stg`` unit testbench
+     - ``enable_clear_cut_short``, ``unit/rx`` (the frame end expected from the testbench's own rule, on both exposures), ``discarded_sof_ends_frame``, ``frame_end_waits_for_room`` and ``frame_end_leaves_sof_entry`` (the frame end waits behind a full FIFO and the paired start of frame after it takes a kept entry) in the ``inu_stg`` unit testbench
      -
    * - Overflow of the short FIFO and recovery
      - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_long_sof_s2`` and ``overflow_long_sof_s0`` (a long frame dropped from its first beat, at stagger 2 and 0), ``overflow_long_rest_early`` (a long frame dropped from line 2 at stagger 8, still paired), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines. The frame must not leave before the next short start of frame, and every line of its long frame is written to the ring)

@@ -429,6 +429,12 @@ Each fault of the design review names the run that must cover it.
    * - U9 and U10. Reset value of the select registers, and the reference buffer record as a copy of settings.
      - ``reset_mid_frame``, ``snr_weights_sparse``, ``make gls`` (reset check), ``comp_change``, ``width_change``, ``tnr_bypass``.
      - met
+   * - V1 and V2. A short start of frame finds the short FIFO full, after the frame end of a discarded start of frame or a second short start of frame in one output stall.
+     - ``frame_end_leaves_sof_entry``, ``two_sof_in_stall`` and ``frame_end_waits_for_room`` in ``unit/stg``, assertions ``sof_finds_room``, ``end_leaves_kept_entries`` and ``end_waits_for_sof`` of ``inu_stg``, on in every case.
+     - met in the unit test. No top-level case brings two short starts of frame into one stall
+   * - V3. The ring reader passes a frame without a long exposure and the join takes that frame's geometry from the next frame's context.
+     - ``geometry_behind_absent`` in ``unit/stg``, assertions ``frame_at_queue_head`` of ``inu_stg_join`` and ``inu_stg_rd`` and ``select_one_ahead`` of ``inu_stg``.
+     - met. The RTL never had the fault
 
 Gaps
 ----
