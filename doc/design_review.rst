@@ -217,12 +217,12 @@ We found no fault in the partitions. By the notes no output of a partition depen
    * - V1. A discarded short start of frame behind an overflow. Default build, ``WIDTH`` 3840, ``HEIGHT`` 8, stagger 2. The output is held from short line 2 of frame f. About two lines later the short FIFO holds 3,839 entries, the rest of the line in progress is dropped and the next line loses its first beat, so the rest of f is dropped and f stays open at the join. ``ENABLE`` is cleared before the long start of frame of f+1 and set again after its short one, so both are discarded, and ``sht_end`` takes the entry that the FIFO keeps for a start of frame. The long start of frame of f+2 takes a context (f+1 took none), the short one pairs, and its beat finds all 3,840 entries taken, so it is refused, although the interface note (Overflow) says that a short start of frame always finds room. Before the change the discarded start of frame left that entry free for f+2. The same happens when f+1 is discarded for want of a context. The notes give no outcome for a refused short start of frame whose pairing event has been taken. Built from them, the short-frame queue holds an entry for f+2 that has no marker in the FIFO, and from the next short start of frame on every short frame is joined with the long lines and the context of the frame before it, until reset.
      - high
      - Proposed, not yet made. ``sht_end`` never takes the kept entry. It waits in its register while ``MAX_WIDTH`` - 1 or more entries are taken, and a short start of frame that arrives meanwhile takes the kept entry and ends the frame in its place, as the architecture note (Stagger ring) already says for a full FIFO.
-     - Not covered. ``frame_end_waits_for_room`` in the ``inu_stg`` unit testbench makes the frame end wait for room. Whether a paired start of frame follows it there was not checked.
+     - ``overflow_discarded_sof`` runs the case (3840 x 8, stagger 2, the output held from short line 2 of f until just after the short start of frame of f+2) and fails as worked here: f+2 never leaves, and each later output frame carries the next frame's short exposure with the long lines and context of the frame before it. It is in the known-issues list. ``frame_end_waits_for_room`` in the ``inu_stg`` unit testbench makes the frame end wait for room, without a paired start of frame behind it.
    * - V2. Two short starts of frame in one output stall, older than the change. Default build, ``WIDTH`` 3840, ``HEIGHT`` 8, stagger 2. The output is held from about short line 6 of frame f-1, so the FIFO holds 3,839 entries when the short start of frame of f arrives. That beat takes the kept entry, the rest of f is dropped, and with the output still held the short start of frame of f+1 pairs and finds every entry taken. The stall needs to last only about one frame period (8 line pairs of 3,840 cycles), which the context budget of the interface note (Configuration and shadowing) allows for frames of that size. The outcome is that of V1. One kept entry covers one start of frame in a stall, not every start of frame that the input may bring during it.
      - high
      - Proposed, not yet made. Keep the last three entries for starts of frame, one for each context. Every short frame whose first beat waits in the FIFO holds a context until its end of frame has left the output, so a fourth start of frame finds no context and is discarded before it needs an entry. Ordinary beats then fill the FIFO to ``MAX_WIDTH`` - 3, and ``sht_end`` waits as in V1 while ``MAX_WIDTH`` - 3 or more entries are taken.
-     - Not covered. ``stall_overflow`` and ``sfifo_full_2686_13_37`` overflow the short FIFO. Whether a stall spans two short starts of frame in them was not checked.
+     - ``overflow_two_sof_stall`` runs the case (3840 x 8, stagger 2, the output held from short line 5 of f-1 until just after the short start of frame of f+1) and fails with the outcome of V1. It is in the known-issues list.
    * - V3. The ring reader two frames ahead of the join. Stagger 0, line pairs of 150 cycles, read latency 450 cycles. Frame f is 64x8. Its long line 7 ends about 1,080 cycles after its long start of frame. Frame f+1 is a short frame without a long frame, 64x8, which starts at cycle 1,130 and takes a new context with the committed settings. Firmware then writes ``WIDTH`` 128, ``HEIGHT`` 10 and ``APPLY``, and the long start of frame of f+2 at cycle 1,300 commits them. Its first long line shares the port with f+1, which ends at about cycle 1,450, and the short start of frame of f+2 pairs at about cycle 1,460. The reader has issued the last burst of f and passes f+1 without a read, because that frame needs no write response and no room in the read FIFO, and its eight descriptors fit beside the one of f. It starts f+2 at about cycle 1,460, or a few cycles after the last burst of f if that burst waits longer for its write response, and the shared select names the context of f+2. The join ends f 450 cycles or more after that burst, so at cycle 1,530 or later, and takes the geometry of f+1 from the struct, which shows 128 and 10. Each 32-beat line of f+1 is padded to 64 beats, the last beat of line 7 waits for the start of frame of f+2 because line 7 is not ``HEIGHT`` - 1, and f+1 leaves with lines of 128 pixels while every later unit takes ``WIDTH`` 64 from its context. With the widths the other way round the join finds 64-beat lines where it expects 32 beats. Nothing in the notes limits the reader's lead to one frame. A frame that needs reads cannot be passed this way, because eight lines of one burst do not fit in the read FIFO beside the burst that the join still reads.
      - high
      - Proposed, not yet made. The reader starts a frame only after the join has taken the geometry of the frame before it, so the select is never more than one frame ahead of the join and the reader still reads ahead into the next frame. Behind a frame without reads, this delays the first read of the next frame until the join starts the frame without reads.
-     - Not covered. ``missing_long`` has a short frame without a long frame. Whether the geometry changes around it at stagger 0 was not checked.
+     - ``reader_ahead_widen`` runs the case (f at 64 x 8 in line pairs of 150 cycles, f+1 without a long frame sent at one beat a cycle, f+2 at 128 x 10 applied before its long start of frame, reads and write responses after 450 cycles), and ``reader_ahead_narrow`` the widths the other way round. Both pass. The first line of f+2 had its write response before the last ring read of f returned, but the ring reader issued its read only after f+1 had passed the join, so the RTL's reader does not start a frame before the join has ended the frame before, and the case does not arise.

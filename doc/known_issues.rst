@@ -67,5 +67,5 @@ Weaknesses
 - The context budget of the interface note counts one context a frame period. A frame without a long exposure takes a context of its own, and a long frame cut in the middle of a line holds its context, and those of the short frames queued behind it, until the next long start of frame. Traffic with a few such frames in a row loses frames with short stalls or none, which 66 random cases of the frame start and end campaign did (verification note, Stress runs). The model follows such a loss only where the case names it.
 - ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.
 - Test fault 1 of the ring message model (a skipped bad line 0, then a frame cut while line 1 is half read) has no test of its own. ``cut_half_read`` of the ``inu_stg`` unit testbench cuts a frame while a line is half read, but skips no bad line before it (model check note, Counterexamples).
-- A short start of frame can find every entry of the short FIFO taken, although the interface note (Overflow) says it always finds room. This happens when the frame end of a discarded start of frame has taken the entry kept for a start of frame, or when a second short start of frame arrives in one output stall with the FIFO full. The notes give no outcome for it (design review, Review of the frame end, the shared select and the partitions, V1 and V2). No case runs it.
-- The ring reader can pass a short frame without a long frame and start the next frame before the join starts the frame without it, and the join then takes its geometry from the next frame's context, because the two share one select (same review, V3). No case runs it.
+- A short start of frame can find every entry of the short FIFO taken, although the interface note (Overflow) says it always finds room. This happens when the frame end of a discarded start of frame has taken the entry kept for a start of frame, or when a second short start of frame arrives in one output stall with the FIFO full. The notes give no outcome for it (design review, Review of the frame end, the shared select and the partitions, V1 and V2). ``overflow_discarded_sof`` and ``overflow_two_sof_stall`` run the two cases on the default build and fail. In both the refused frame never leaves, each later output frame carries the short exposure of the next frame with the long lines and context of the frame before it, and the last frame of the case never leaves, so the poll of the frame count times out. This is a data corruption and a lost frame that last until reset.
+- The ring reader and the join share one select, so a reader that passed a short frame without a long frame and started the next frame before the join starts the frame without it would give the join the next frame's geometry (same review, V3). ``reader_ahead_widen`` and ``reader_ahead_narrow`` bring that timing and pass, because the RTL's reader starts no frame before the join has ended the frame before. In an AXI log of each case, taken outside ``make test``, a read of a line answered after the reader had started its frame left 6 to 8 cycles after the write response, while the first read of each later frame waited 82 to 1,065 cycles after its write response, until 61 to 74 cycles before the end-of-frame beat of the frame before left the output. The cases therefore pass on this RTL without reaching the scene. In both the first line of f+2 was answered before the last ring read of f returned, so a reader that runs ahead would meet it there, but no such reader was run.

@@ -50,7 +50,7 @@ Features and cases
      - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak)
      -
    * - Settings of the previous frame still in use at a frame start: a mid-line cut followed by a ``WIDTH`` change, reference writes of a frame whose successor has moved ``WIDTH`` and both bases, statistics settings on frames that queue at the merge, merge settings on frames whose first beat meets the previous frame's last beats at the merge's input, temporal filter and compander settings on frames whose first beat reaches the filter while the previous frame's last pixels are still being blended, ``APPLY`` between the two starts of frame of one frame, and frames that each find every context free (before and after a reset)
-     - ``cut_width_change``, ``ref_settings_b2b``, ``stats_settings_b2b``, ``mrg_settings_b2b`` (64x8 frames on dense timing with the output ready in 50% of the cycles, ``RATIO``, ``KNEE`` and ``KNEE_LOG2`` changed on each, four of six without a long exposure so that they queue right behind the frame before, and the last long pixels of the other two on the knee ramp. It reaches the cover statement ``frame_start_waits`` of ``inu_mrg``), ``tnr_settings_b2b`` (four 64x8 frames with the temporal filter on and the output always ready, the compander, ``TNR_SCALE``, ``NR_SEL`` and ``BLEND_LUT`` changed on each and the offset on two. The third and fourth frames have no long exposure, so their first beats queue right behind the frame before, and the third frame's settings are applied between the second frame's two starts of frame, so its first beat arrives in the cycle after that frame's last one. A copy of the RTL in which ``inu_tnr`` moves its select without waiting for the drain fails on the assertion ``select_held_until_drained``, and with that assertion removed at output frame 1, line 7), ``apply_between_sof``, ``snr_weights_sparse``
+     - ``cut_width_change``, ``ref_settings_b2b``, ``stats_settings_b2b``, ``mrg_settings_b2b`` (64x8 frames on dense timing with the output ready in 50% of the cycles, ``RATIO``, ``KNEE`` and ``KNEE_LOG2`` changed on each, four of six without a long exposure so that they queue right behind the frame before, and the last long pixels of the other two on the knee ramp. It reaches the cover statement ``frame_start_waits`` of ``inu_mrg``), ``tnr_settings_b2b`` (four 64x8 frames with the temporal filter on and the output always ready, the compander, ``TNR_SCALE``, ``NR_SEL`` and ``BLEND_LUT`` changed on each and the offset on two. The third and fourth frames have no long exposure, so their first beats queue right behind the frame before, and the third frame's settings are applied between the second frame's two starts of frame, so its first beat arrives in the cycle after that frame's last one. A copy of the RTL in which ``inu_tnr`` moves its select without waiting for the drain fails on the assertion ``select_held_until_drained``, and with that assertion removed at output frame 1, line 7), ``apply_between_sof``, ``snr_weights_sparse``, ``reader_ahead_widen`` and ``reader_ahead_narrow`` (a frame without a long exposure at stagger 0 between a 64 x 8 and a 128 x 10 frame, and the other way round, the new geometry applied before the next long start of frame, while the last ring read of the first frame is still in flight)
      -
    * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame, and starts of frame that arrive while it is clear and end a cut long frame with a partner (``enable_clear_cut_long``), one without (``enable_clear_unpaired``) or a cut short frame (``enable_clear_cut_short``), each with a poll that the cut frame has left before ``ENABLE`` is set again. On dense 96 x 10 frames (``enable_clear_cut_dense``), ``ENABLE`` cleared between a frame's two starts of frame while the short frame before is cut mid-line, a long frame without a short exposure cut mid-line by a long start of frame that arrives while ``ENABLE`` is clear, and settings applied while it is clear, which the discarded long start of frame leaves pending and the next short start of frame takes once ``ENABLE`` is set between the two
      - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``, ``enable_clear_cut_long``, ``enable_clear_unpaired``, ``enable_clear_cut_short``, ``enable_clear_cut_dense``
@@ -86,7 +86,7 @@ Features and cases
      - ``enable_clear_cut_short``, ``unit/rx`` (the frame end expected from the testbench's own rule, on both exposures), ``discarded_sof_ends_frame`` and ``frame_end_waits_for_room`` in the ``inu_stg`` unit testbench
      -
    * - Overflow of the short FIFO and recovery
-     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_long_sof_s2`` and ``overflow_long_sof_s0`` (a long frame dropped from its first beat, at stagger 2 and 0), ``overflow_long_rest_early`` (a long frame dropped from line 2 at stagger 8, still paired), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines. The frame must not leave before the next short start of frame, and every line of its long frame is written to the ring)
+     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_long_sof_s2`` and ``overflow_long_sof_s0`` (a long frame dropped from its first beat, at stagger 2 and 0), ``overflow_long_rest_early`` (a long frame dropped from line 2 at stagger 8, still paired), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines. The frame must not leave before the next short start of frame, and every line of its long frame is written to the ring), ``overflow_discarded_sof`` (3840 x 8, the short FIFO held full by an output stall across a frame whose two starts of frame arrive while ``ENABLE`` is clear, then a paired short start of frame in the same stall) and ``overflow_two_sof_stall`` (two short starts of frame in one output stall with the FIFO full). Both fail and are in the known-issues list
      - ``overflow_recovered``
    * - Reset under traffic and the first cycle after it
      - ``reset_mid_frame`` (plain path, stagger 8), ``reset_mid_tnr`` (temporal and spatial filters on)

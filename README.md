@@ -134,6 +134,7 @@ Release 1.0 is not declared. A release must pass `make pnr` on every unit and ha
 
 - `inu_mem`, `inu_rx`, `inu_stat` and `inu_stg` meet every layout criterion. `inu_mem`, `inu_rx` and `inu_stat` have been run again since a unit's reset is timed, and `inu_stg` needs that run. The RTL of `inu_rx` and `inu_stg` has changed since their layouts (the short frame end that a discarded start of frame sends, and one settings select in `inu_stg`), so both need another run.
 - `inu_mrg` misses hold at BC by 8.5 ps after two attempts. `inu_csr` met setup and hold after global routing, and its detailed routing did not finish in two attempts. `inu_snr` and `inu_tnr` have not been routed, because their detailed routing does not fit in the memory of the machine beside other runs. `inu_tnr`'s settings path that missed setup after global routing is now registered in the RTL, which has not been laid out since.
+- `overflow_discarded_sof` and `overflow_two_sof_stall` fail. A short start of frame that meets a short FIFO whose entry kept for a start of frame is taken (an output stall across two short starts of frame) is refused, that frame is lost, and every later frame is joined with the long lines and context of the frame before it until reset. The fix is proposed in the design review and not yet made.
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target, and `make gls` passes on the netlist of the final RTL. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
