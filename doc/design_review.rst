@@ -217,12 +217,12 @@ We found no fault in the partitions. By the notes no output of a partition depen
    * - V1. A discarded short start of frame behind an overflow. Default build, ``WIDTH`` 3840, ``HEIGHT`` 8, stagger 2. The output is held from short line 2 of frame f. About two lines later the short FIFO holds 3,839 entries, the rest of the line in progress is dropped and the next line loses its first beat, so the rest of f is dropped and f stays open at the join. ``ENABLE`` is cleared before the long start of frame of f+1 and set again after its short one, so both are discarded, and ``sht_end`` takes the entry that the FIFO keeps for a start of frame. The long start of frame of f+2 takes a context (f+1 took none), the short one pairs, and its beat finds all 3,840 entries taken, so it is refused, although the interface note (Overflow) says that a short start of frame always finds room. Before the change the discarded start of frame left that entry free for f+2. The same happens when f+1 is discarded for want of a context. The notes give no outcome for a refused short start of frame whose pairing event has been taken. Built from them, the short-frame queue holds an entry for f+2 that has no marker in the FIFO, and from the next short start of frame on every short frame is joined with the long lines and the context of the frame before it, until reset.
      - high
      - Fixed as proposed, with the fill limit of V2. ``sht_end`` counts against the fill limit of ``MAX_WIDTH`` - 2 like any other beat, so it never takes an entry kept for a start of frame, and waits in its register while the FIFO is at that limit. A short start of frame that arrives meanwhile takes a kept entry and ends the frame in its place, and the waiting end is dropped. The interface note (Input stream) states the limit and the architecture note (Stagger ring) the frame end.
-     - ``frame_end_leaves_sof_entry`` in the ``inu_stg`` unit testbench: a frame fills the FIFO in an output stall and loses its rest, a discarded start of frame follows, and the paired start of frame after it must find room and end the frame, then exact frames. It failed on the RTL before the fix (the paired start of frame refused). ``frame_end_waits_for_room`` makes the frame end wait behind a start of frame. Assertions ``end_leaves_kept_entries``, ``end_waits_for_sof`` and ``sof_finds_room`` of ``inu_stg``, on in every case.
+     - ``frame_end_leaves_sof_entry`` in the ``inu_stg`` unit testbench: a frame fills the FIFO in an output stall and loses its rest, a discarded start of frame follows, and the paired start of frame after it must find room and end the frame, then exact frames. It failed on the RTL before the fix (the paired start of frame refused). ``frame_end_waits_for_room`` makes the frame end wait behind a start of frame. Assertions ``end_leaves_kept_entries``, ``end_waits_for_sof`` and ``sof_finds_room`` of ``inu_stg``, on in every case. At the top level ``overflow_discarded_sof`` runs the case as worked here (3840 x 8, stagger 2, the output held from short line 2 of f until just after the short start of frame of f+2). It failed before the fix as worked here and passes after it.
    * - V2. Two short starts of frame in one output stall, older than the change. Default build, ``WIDTH`` 3840, ``HEIGHT`` 8, stagger 2. The output is held from about short line 6 of frame f-1, so the FIFO holds 3,839 entries when the short start of frame of f arrives. That beat takes the kept entry, the rest of f is dropped, and with the output still held the short start of frame of f+1 pairs and finds every entry taken. The stall needs to last only about one frame period (8 line pairs of 3,840 cycles), which the context budget of the interface note (Configuration and shadowing) allows for frames of that size. The outcome is that of V1. One kept entry covers one start of frame in a stall, not every start of frame that the input may bring during it.
      - high
      - Fixed with two kept entries, not three. When ordinary beats have filled the FIFO to its limit, the newest of them is still in the FIFO, so its frame has not left the output and holds one of the three contexts, so only two more short frames can start before the FIFO drains, and a third finds no context. Three entries would only be needed if the FIFO could fill with the start-of-frame markers alone. Other beats now fill the FIFO to ``MAX_WIDTH`` - 2, and the FIFO keeps its size. The overflow bound of the case checker and the ``SFIFO_PEAK`` of ``sfifo_peak_full`` and ``sfifo_full_2686_13_37`` moved down by one beat with it.
-     - ``two_sof_in_stall`` in the ``inu_stg`` unit testbench: a frame fills the FIFO in an output stall, and two paired short starts of frame arrive in the same stall and must both find room, then exact frames. It failed with one kept entry, with the V1 fix in place (the second start of frame refused and every later frame joined with the long lines and context of the frame before). Assertion ``sof_finds_room`` of ``inu_stg``. ``stall_overflow``, ``sfifo_peak_full`` and ``sfifo_full_2686_13_37`` pass with the new limit.
+     - ``two_sof_in_stall`` in the ``inu_stg`` unit testbench: a frame fills the FIFO in an output stall, and two paired short starts of frame arrive in the same stall and must both find room, then exact frames. It failed with one kept entry, with the V1 fix in place (the second start of frame refused and every later frame joined with the long lines and context of the frame before). Assertion ``sof_finds_room`` of ``inu_stg``. ``stall_overflow``, ``sfifo_peak_full`` and ``sfifo_full_2686_13_37`` pass with the new limit. At the top level ``overflow_two_sof_stall`` (the output held from short line 5 of f-1 until just after the short start of frame of f+1) and ``enable_clear_cut_sfifo_full`` (1280 build, a discarded and a paired short start of frame in the second of two stalls) failed before the fix with the outcome of V1 and pass after it.
    * - V3. The ring reader two frames ahead of the join. Stagger 0, line pairs of 150 cycles, read latency 450 cycles. Frame f is 64x8. Its long line 7 ends about 1,080 cycles after its long start of frame. Frame f+1 is a short frame without a long frame, 64x8, which starts at cycle 1,130 and takes a new context with the committed settings. Firmware then writes ``WIDTH`` 128, ``HEIGHT`` 10 and ``APPLY``, and the long start of frame of f+2 at cycle 1,300 commits them. Its first long line shares the port with f+1, which ends at about cycle 1,450, and the short start of frame of f+2 pairs at about cycle 1,460. The reader has issued the last burst of f and passes f+1 without a read, because that frame needs no write response and no room in the read FIFO, and its eight descriptors fit beside the one of f. It starts f+2 at about cycle 1,460, or a few cycles after the last burst of f if that burst waits longer for its write response, and the shared select names the context of f+2. The join ends f 450 cycles or more after that burst, so at cycle 1,530 or later, and takes the geometry of f+1 from the struct, which shows 128 and 10. Each 32-beat line of f+1 is padded to 64 beats, the last beat of line 7 waits for the start of frame of f+2 because line 7 is not ``HEIGHT`` - 1, and f+1 leaves with lines of 128 pixels while every later unit takes ``WIDTH`` 64 from its context. With the widths the other way round the join finds 64-beat lines where it expects 32 beats. Nothing in the notes limits the reader's lead to one frame. A frame that needs reads cannot be passed this way, because eight lines of one burst do not fit in the read FIFO beside the burst that the join still reads.
      - high
      - No fault in the RTL, which is stricter than the proposal. The reader works only on the frame at the head of the short-frame queue, that head moves only when the join ends its frame, and after a frame's last line the reader waits for that end, so the select never names a frame beyond the one that the join finishes and no second select is needed. The join latches its geometry from the shared select at the frame's start, so the fault would be real with a reader that went on. The architecture note (Settings distribution and Stagger ring) now states the wait.
-     - ``geometry_behind_absent`` in the ``inu_stg`` unit testbench: the case of the review at stagger 0 and a latency of about 450 cycles, 64x8, then a 64x8 frame without a long exposure, then 128x10, and the same with the widths falling, compared exactly, with two frames queued behind the one that the join finishes at two frame ends. It passes on the RTL before and after this review. A copy of the RTL whose select followed the newest queued frame, without the wait for the struct and without ``select_one_ahead``, failed it (the frame without a long exposure padded to 64 beats a line). Assertions ``frame_at_queue_head`` of ``inu_stg_join`` and ``inu_stg_rd``, and ``select_one_ahead`` of ``inu_stg``.
+     - ``geometry_behind_absent`` in the ``inu_stg`` unit testbench: the case of the review at stagger 0 and a latency of about 450 cycles, 64x8, then a 64x8 frame without a long exposure, then 128x10, and the same with the widths falling, compared exactly, with two frames queued behind the one that the join finishes at two frame ends. It passes on the RTL before and after this review. A copy of the RTL whose select followed the newest queued frame, without the wait for the struct and without ``select_one_ahead``, failed it (the frame without a long exposure padded to 64 beats a line). Assertions ``frame_at_queue_head`` of ``inu_stg_join`` and ``inu_stg_rd``, and ``select_one_ahead`` of ``inu_stg``. At the top level ``reader_ahead_widen`` and ``reader_ahead_narrow`` bring the timing of the case and pass, but cannot reach its scene, because the reader waits (known-issues list).

@@ -9,11 +9,6 @@ Targets
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60`` and ``bw_4k60_tnr``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 
-Failing tests
--------------
-
-- ``enable_clear_cut_sfifo_full`` (build 1280, 10, 8, seed 78) fails in its first run at the context check after frame 7, where ``STATUS`` reads 0x2A, so one context stays held. In the second output stall (15,000 cycles) the short FIFO is full and frame 4 has lost the tail of line 12 and its lines from line 13 on. Frame 5's short start of frame arrives while ``ENABLE`` is clear (cycle 51,370) and ends frame 4, ``ENABLE`` is set again, and frame 6 takes both starts of frame (short at cycle 52,682) while the FIFO is still full. By the interface note (Overflow) a short start of frame always finds room, so frame 6 must leave as one line with ``OVERFLOW``. It never leaves. Output frame 4 starts at cycle 62,891, after frame 7's short start of frame, where the model expects frame 6 from line 0 beat 0. It has 32 lines and the error bit set, and it is frame 7's short exposure merged with frame 6's long exposure: every pixel matches the model when frame 7's long lines are replaced by frame 6's. A copy of the case that ends after the first stall, run outside the suite, passes both runs, so a start of frame discarded while the FIFO is full does end the frame. A copy on the default build with 1024-pixel lines in which frame 5's starts of frame are taken (a one-beat short frame) lost frame 6 in the same way, so the fault is a second short start of frame within one stall that keeps the FIFO full, not the discard. The FIFO keeps one entry for a start of frame, and the interface note promises room to every one. Either the block keeps room for each start of frame that a stall can bring, or the note states what a second one loses and how its context is freed.
-
 Layout and gate-level check
 ---------------------------
 
@@ -72,4 +67,5 @@ Weaknesses
 - The context budget of the interface note counts one context a frame period. A frame without a long exposure takes a context of its own, and a long frame cut in the middle of a line holds its context, and those of the short frames queued behind it, until the next long start of frame. Traffic with a few such frames in a row loses frames with short stalls or none, which 66 random cases of the frame start and end campaign did (verification note, Stress runs). The model follows such a loss only where the case names it.
 - ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.
 - Test fault 1 of the ring message model (a skipped bad line 0, then a frame cut while line 1 is half read) has no test of its own. ``cut_half_read`` of the ``inu_stg`` unit testbench cuts a frame while a line is half read, but skips no bad line before it (model check note, Counterexamples).
-- No top-level case brings a discarded and a paired short start of frame, or two paired ones, into one output stall with the short FIFO full. Only the ``inu_stg`` unit testbench runs them (``frame_end_leaves_sof_entry``, ``two_sof_in_stall``), with an ingress model of its own that holds three contexts as ``inu_rx`` does. The assertion ``sof_finds_room`` of ``inu_stg`` would show a short start of frame refused in any top-level case.
+- ``overflow_discarded_sof``, ``overflow_two_sof_stall`` and ``enable_clear_cut_sfifo_full`` bring a discarded and a paired, or two paired, short starts of frame into one output stall with the short FIFO full. In all three the discard comes from a clear ``ENABLE``. No top-level case discards such a start of frame for want of a context, and none brings three starts of frame into one stall, which the two entries kept for starts of frame rely on ``inu_rx`` to refuse (interface note, Input stream). Only the ``inu_stg`` unit testbench (``frame_end_leaves_sof_entry``, ``two_sof_in_stall``) runs them with an ingress model of its own, and the assertion ``sof_finds_room`` of ``inu_stg`` would show a short start of frame refused in any case.
+- The ring reader and the join share one select, so a reader that passed a short frame without a long frame and started the next frame before the join started the frame without it would give the join the next frame's geometry (design review, Review of the frame end, the shared select and the partitions, V3). The reader waits in the RTL for the join to end the frame before, and the assertions ``frame_at_queue_head`` of ``inu_stg_rd`` and ``inu_stg_join`` check it in every case. ``reader_ahead_widen`` and ``reader_ahead_narrow`` bring the timing of the review and pass, but they cannot reach its scene on this RTL, because of that wait. The first read of each later frame waited 82 to 1,065 cycles after its write response, in an AXI log of each case taken outside ``make test``.

@@ -41,7 +41,7 @@ Function
      - Interface: Input stream, Errors
      - ``stall_overflow``, ``stall_mem_overflow``, ``sfifo_peak_full``, ``sfifo_full_2686_13_37``, ``overflow_tnr_line``, ``overflow_dense_tnr``, ``overflow_long_sof``, ``overflow_long_sof_s2``, ``overflow_long_sof_s0``, ``overflow_long_rest_early``, ``overflow_early_end`` (drops learned from a first run and bounded, then every output beat, DRAM byte and counter against the model), cover point ``overflow_recovered``. ``overflow_early_end`` also checks that a short frame whose rest was dropped leaves only after the next short start of frame. ``overflow_discarded_sof`` and ``overflow_two_sof_stall`` bring a short start of frame to a short FIFO whose entry kept for a start of frame is taken.
      -
-     - partly. ``overflow_discarded_sof`` and ``overflow_two_sof_stall`` fail, and the block does not recover from them before reset (known issues)
+     - met
    * - The long exposure leads by 0 to ``MAX_STAGGER`` lines, set per frame. Its lines are packed at sensor width into a DRAM ring and read back in step with the matching short line.
      - Interface: Input stream, DRAM layout. Architecture: Stagger ring
      - ``stagger_0``, ``stagger_1``, ``stagger_8``, ``stagger_64``, ``regs_b2b`` (stagger changes every frame), ``max_stagger8_dense``, ``width_change_ring``, ``unit/stg``, ``unit/stg/gearbox``. The DRAM layout checker compares the address and packed contents of every ring write in every case.
@@ -333,7 +333,7 @@ Sign-off
      - Known issues
      - ``release_reuse`` and the other release cases of ``unit/stg``, the ``release_unpaired_*`` top-level cases and the ring reader model of ``make model`` for the release of slots, which was the last known hang. ``tnr_odd_height`` for the reference row clamp at an odd ``HEIGHT``, the last known corruption, found by the stress runs outside the suite (verification note, Stress runs).
      -
-     - not met. ``overflow_discarded_sof`` and ``overflow_two_sof_stall`` show frames joined with the long lines and context of another frame, and a frame that never leaves (known issues)
+     - met for data and hangs, no known issue names a corruption or a hang. The short FIFO faults of the fifth design review (V1 and V2) are fixed, and ``overflow_discarded_sof``, ``overflow_two_sof_stall`` and ``enable_clear_cut_sfifo_full`` pass
 
 Deliverable
 -----------

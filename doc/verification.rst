@@ -88,11 +88,11 @@ Cases whose counters come from the case file carry no contents, and only the add
 Overflow cases
 --------------
 
-Where a buffer first fills depends on timing that the model does not have, so the model takes the drops as given: the exposure, frame, line and beat of every beat that found no room. A case with an ``overflow`` entry (the frames that may overflow, the ``OVERFLOW`` count, optionally a ``backlog``, the expected kinds of drop and drops that must be among those found) runs twice on the same stimulus:
+Where a buffer first fills depends on timing that the model does not have, so the model takes the drops as given: the exposure, frame, line and beat of every beat that found no room. A case with an ``overflow`` entry (the frames that may overflow, the ``OVERFLOW`` count, optionally a ``backlog``, the expected kinds of drop, drops that must be among those found and drops to start from) runs twice on the same stimulus:
 
 - The first run compares the frames before the first overflowing frame and the DRAM addresses, and logs every input and output beat with its cycle.
-- ``overflow.py`` compares the logged output with the model frame by frame. At each departure it tries single drops at the start of that line and the two lines on either side, of either exposure, and the tails of those lines, each replayed from a copy of the model, and keeps the drop that moves the departure furthest, until the whole output matches. A departure in a frame that the case does not name, or one that no drop explains, fails.
-- Each short drop is checked against the FIFO. The short beats taken in, less the beats taken at the output by that cycle, must reach the fill limit of ``MAX_WIDTH`` - 2, and with a ``backlog`` they must not pass ``MAX_WIDTH`` plus the backlog, because the entries kept for starts of frame can hold two more beats.
+- ``overflow.py`` compares the logged output with the model frame by frame. At each departure it tries single drops at the start of that line and the two lines on either side, of either exposure, and the tails of those lines, each replayed from a copy of the model, and keeps the drop that moves the departure furthest, until the whole output matches. A departure in a frame that the case does not name, or one that no drop explains, fails. A case on 3840-pixel frames states its drops as a start (``start``), because each tried tail costs a replay and a line has 1,920 of them. The search then only confirms that those drops explain the output, and the bounds below check each of them.
+- Each short drop is checked against the FIFO. The short beats taken in, less the output beats by that cycle that took an entry from the FIFO (a beat that pads a short line or a dropped rest of frame takes none), must reach the fill limit of ``MAX_WIDTH`` - 2, and with a ``backlog`` they must not pass ``MAX_WIDTH`` plus the backlog, because the entries kept for starts of frame can hold two more beats.
 - The second run gives the model those drops and compares every output beat, every DRAM byte and every counter. Its output log must equal that of the first run cycle for cycle.
 
 A wrong drop fails the second run. We gave second runs wrong drops by hand, on copies of their run folders: ``stall_overflow`` with its frame ended one line early, one line late, or padded from one beat early, ``overflow_tnr_line`` with its frame ended after the padded line or with no drop at all, ``stall_mem_overflow`` with one long line fewer dropped, and ``overflow_dense_tnr`` with one long line more dropped or only a tail dropped. Each failed at the first differing output beat or ring byte, and the learned drops passed. An access that matches nothing is excused only by a following reset, because the model does not follow the line or frame that a reset cuts.

@@ -163,6 +163,13 @@ def learn(case, rundir):
     search = Search(b, events, observed)
     drops = {}
     found = []
+
+    # Drops that a case states up front spare the search of a wide frame
+    for name, tag, n, beat in spec.get("start", []):
+        dest = LONG if name == "L" else SHORT
+        drops.setdefault((dest, tag), set()).add((n, beat))
+        found.append((dest, tag, n, beat))
+
     for _ in range(MAX_DROPS):
         model = run_model(b, events, drops)
         where = compare(model.outputs, observed)
@@ -190,8 +197,8 @@ def learn(case, rundir):
 # BOUNDS
 # A short beat is dropped only when the short FIFO holds MAX_WIDTH - 2 beats, because its last two
 # entries are kept for starts of frame. The FIFO holds at most the short beats taken in less the
-# beats taken at the output, so that difference must reach MAX_WIDTH - 2 at the first drop of
-# each line. With a backlog given, the output side holds at most that many beats between the FIFO
+# output beats that popped it, and a padded beat pops nothing, so that difference must reach
+# MAX_WIDTH - 2 at the first drop of each line. With a backlog given, the output side holds at most that many beats between the FIFO
 # and the port, and the FIFO at most MAX_WIDTH, which bounds the drop from above.
 SOF_KEPT_ENTRIES = 2
 def short_beat_cycles(rundir):
@@ -199,10 +206,27 @@ def short_beat_cycles(rundir):
     return [int(cycle) for cycle, dest, _, _ in rows if dest == "1"]
 
 
+def popped_cycles(b, events, drops, rundir):
+    """Cycles of the output beats that took an entry from the short FIFO. The join pads a short
+    line that lost its tail, and every line of a frame that lost the rest, without a pop."""
+    observed = output_frames(read_log(os.path.join(rundir, "out.txt"), 4))
+    model = run_model(b, events, drops)
+    cycles = []
+    for j, beats in enumerate(observed):
+        lost = drops.get((SHORT, model.outputs[j].tag), set()) if j < len(model.outputs) else set()
+        half = model.outputs[j].data.shape[1] // 2 if j < len(model.outputs) else 1
+        for k, (cycle, _, _, _) in enumerate(beats):
+            line, beat = divmod(k, half)
+            if not any(line == n and beat >= first > 0 or first == 0 and line >= n
+                       for n, first in lost):
+                cycles.append(cycle)
+    return cycles
+
+
 def check_bounds(case, b, events, drops, rundir, found):
     spec = case["overflow"]
     cycles = short_beat_cycles(rundir)
-    out_cycles = [int(r[0]) for r in read_log(os.path.join(rundir, "out.txt"), 4)]
+    out_cycles = popped_cycles(b, events, drops, rundir)
     reports = []
     ordinal = 0
     position = {}
