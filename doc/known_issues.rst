@@ -38,6 +38,11 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
+- Mutant row 16 (the reset value of ``s0_valid_q`` in ``inu_snr_front`` set to 1) is waived. It changes no output, because the stage-0 registers load on every edge while reset is held, and eqy cannot follow the extra step through the line buffer and window pipeline (mutants note, Waiver).
+- ``make lint`` waives three Verilator rules in ``lint/verilator.vlt`` (unused package parameters, the asynchronous reset that also appears in ``disable iff``, and the file name of the macro models), and 12 lines of the RTL carry an inline Verilator waiver with its reason beside it.
+- The unit testbenches start from reset with their flip-flops at zero, not from a random state. Only the top-level cases run with random initial values.
+- Nothing checks the RTL for a loop that searches a RAM. The rule rests on reading.
+- The message models of ``make model`` leave out pixel data, read errors, short frames without a long partner, the limit of three contexts, the arbitration of ``inu_mem`` with its limit of 16 reads, and reference rows of more than one burst (model check note, What the models leave out).
 - The cover statement ``cover_clear_kill`` of ``inu_stat_zone`` (a zone update killed by the clear of its bank) is reached only by the ``inu_stat`` unit testbench. It needs the end of frame of a frame discarded under ``STAT_LOCK`` and the next frame's first two beats on three consecutive cycles at the statistics tap, with a ``ZONE_W`` of 2. No top-level case brings two frames that close to the merge output (see ``stats_settings_b2b`` below).
 - ``overflow_long_sof`` runs the short start of frame that takes over the context of a long frame whose start of frame beat was dropped (interface note, Overflow), and one that comes a cycle too late for it. The case reaches the drop by holding every memory request until the ring write buffer is full, which must happen within its 24-line frames, and the two outcomes differ at the ports only in the error classes of ``FRAME_STATUS``. That the takeover allocates no context, so that it needs no free one and takes no pending ``APPLY``, is checked only in the ``inu_rx`` unit test, because no case has every context held or an ``APPLY`` pending in that cycle.
 - ``tnr_settings_b2b`` brings a frame to ``inu_tnr`` while the previous frame's last pixels are still in its blend pipeline only where that frame has no long exposure, so it is a bad frame (``MISSING``). In runs outside the suite, a next frame with both exposures never got there at 1 µs latency, with the output always ready or ready in 50 or 70% of the cycles. With a 16-cycle memory and the output ready in 60 or 70% of the cycles it got there behind the bypassed first frame in every seed tried, and behind a filtered frame in one seed of three.

@@ -52,7 +52,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 | `make formal` | SymbiYosys proofs of the FIFO, contexts, memory master and ring queue, all unbounded, with their cover tasks and Verilator runs of the same properties (formal verification note) |
 | `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (note Mutants) |
 | `make model` | Rumur model checks of the ring and reference ordering, and of the ring reader pipeline cycle by cycle, outside CI (note Model check of the memory ordering rules) |
-| `make synth` | ASAP7 synthesis of the default build with the storage, timing and per-unit area report, and the port bits and input-to-output paths of every unit checked against the architecture note, outside CI |
+| `make synth` | ASAP7 synthesis of the default build with the storage, timing and per-unit area report, the port bits of every unit and partition, and their input-to-output paths checked against the architecture note, outside CI |
 | `make pnr` | the OpenROAD flow to a routed layout, unit by unit (`UNIT=inu_stat`), or partition by partition for `inu_tnr` and `inu_snr` (`UNIT=inu_tnr_front`), all of them without `UNIT`, with the timing of both corners and the layout report, outside CI |
 | `make gls` | reset from unknown state, then the `gls_smoke` case against the reference model, on the `make synth` netlist in Icarus, outside CI |
 
