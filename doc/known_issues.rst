@@ -33,7 +33,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 
 - ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,184 flip-flops, 54,487 cells and 7,087 µm² or 18% of the standard-cell area. Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
 - ``inu_tnr`` takes 11,172 µm² (28%) with 11,791 flip-flops, now in three partitions for layout. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
-- ``inu_snr`` takes 10,793 µm² and 86,254 cells, now in three partitions for layout. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
+- ``inu_snr`` takes 10,793 µm² and 86,351 cells, now in three partitions for layout. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
 
 Weaknesses
 ----------

@@ -91,16 +91,16 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 ### Area
 
-`make synth` keeps the eight units apart. Each unit takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts). Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block has 305,012 cells, 40,372 µm² of standard cells, 37,250 flip-flops and 19,680 µm² of macros. Yosys's ABC does not give the same cells from run to run: three runs on the RTL of `inu_snr` before its partitions gave 85,092, 86,072 and 84,918 cells, and two on the same `inu_stat` RTL 12,936 and 13,042. The table is from the last run, on the present RTL but for two wires of `inu_mrg` that only its assertions read. Synthesis drops them: Yosys's `equiv_make`, `equiv_simple` and `equiv_induct` proved all 66,158 points of `inu_mrg` with and without them equal, as synthesis reads it (`--ignore-assertions`, after `proc`, `flatten` and `memory`).
+`make synth` keeps the eight units apart. Each unit takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts). Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block has 305,188 cells, 40,392 µm² of standard cells, 37,250 flip-flops and 19,680 µm² of macros. Yosys's ABC does not give the same cells from run to run: three runs on the RTL of `inu_snr` before its partitions gave 85,092, 86,072 and 84,918 cells, two on its present RTL 86,254 and 86,351, and two on the same `inu_stat` RTL 12,936 and 13,042. The table is from the last run, on the present RTL.
 
 | Unit | Cells | Flip-flops | Macros | Macro bits | Standard cells (µm²) | Macros (µm²) | Input bits | Output bits |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | inu_rx | 15,662 | 977 | 0 | 0 | 1,767 | 0 | 1,238 | 166 |
-| inu_stg | 21,084 | 3,395 | 13 | 137,216 | 2,881 | 5,739 | 271 | 331 |
-| inu_mem | 2,153 | 569 | 0 | 0 | 353 | 0 | 628 | 415 |
-| inu_mrg | 32,696 | 3,572 | 8 | 65,536 | 4,369 | 2,752 | 348 | 51 |
+| inu_stg | 21,079 | 3,395 | 13 | 137,216 | 2,893 | 5,739 | 271 | 331 |
+| inu_mem | 2,152 | 569 | 0 | 0 | 353 | 0 | 628 | 415 |
+| inu_mrg | 32,781 | 3,572 | 8 | 65,536 | 4,377 | 2,752 | 348 | 51 |
 | inu_tnr | 79,650 | 11,791 | 4 | 24,576 | 11,172 | 1,009 | 577 | 327 |
-| inu_snr | 86,254 | 6,386 | 8 | 196,608 | 10,793 | 8,250 | 342 | 49 |
+| inu_snr | 86,351 | 6,386 | 8 | 196,608 | 10,793 | 8,250 | 342 | 49 |
 | inu_stat | 13,002 | 2,372 | 8 | 40,960 | 1,947 | 1,930 | 111 | 76 |
 | inu_csr | 54,487 | 8,184 | 0 | 0 | 7,087 | 0 | 195 | 2,204 |
 | top level | 24 | 4 | 0 | 0 | 3 | 0 | | |
