@@ -3,7 +3,7 @@ Requirements traceability
 
 Every requirement of the block is listed below with the part of the specification that makes it precise, the checks that cover it and the figure those checks measured. A test case name refers to ``dv/tests/cases`` and runs under ``make test``. A name of the form ``unit/...`` is a unit testbench of ``dv/unit`` and also runs under ``make test``. Cover points are those of the test plan, counted by ``make coverage``.
 
-A row is met only where a check that can fail covers it and that check is in the suite. A row that is partly covered says what is missing. Figures of ``make synth`` and ``make gls`` are from their latest runs, on the present RTL. Figures of ``make coverage``, ``make formal``, ``make mutants`` and ``make model`` are those of the results table in the README and were not measured again for this table. The coverage, formal and mutant figures come from the last ``.ci/run``, which ran on an earlier RTL, before the partitions of ``inu_snr`` and ``inu_tnr``, the one settings select of ``inu_stg`` and the frame end that a discarded short start of frame sends. The figures of ``noise_tnr``, ``accuracy``, ``cut_3840``, ``bw_4k60``, ``bw_4k60_tnr`` and ``bw_3840_dense`` were measured again by the test runner of ``make test`` on that earlier RTL and agree with the README and the design review.
+A row is met only where a check that can fail covers it and that check is in the suite. A row that is partly covered says what is missing. Figures of ``make synth`` and ``make gls`` are from their latest runs, and those of ``make coverage``, ``make formal`` and ``make mutants`` from the last ``.ci/run``, all on the present RTL. Figures of ``make model`` are those of the results table in the README and were not measured again for this table. The figures of ``noise_tnr``, ``accuracy``, ``cut_3840``, ``bw_4k60``, ``bw_4k60_tnr`` and ``bw_3840_dense`` were read again from the logs of that ``.ci/run`` and agree with the README and the design review.
 
 Function
 --------
@@ -292,18 +292,18 @@ Sign-off
    * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
      - Test plan: Code coverage
      - ``make coverage``, which fails below 90% or on a missed cover point. ``dv/coverage_waivers.txt`` holds no waiver.
-     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 16 of 16 RTL cover statements (``make coverage``, earlier RTL)
-     - met on the earlier RTL. The present RTL has 17 cover statements, and ``make coverage`` has not been run on it
+     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 20 of 20 RTL cover statements (``make coverage``)
+     - met
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification
      - ``make formal``.
-     - unbounded for ``inu_fifo``, ``inu_csr_ctx``, ``inu_mem`` and ``inu_stg_queue``, 23 of 23 jobs (``make formal``, earlier RTL)
-     - met, with the limits of the formal note. Of the proved modules only the package has changed since
+     - unbounded for ``inu_fifo``, ``inu_csr_ctx``, ``inu_mem`` and ``inu_stg_queue``, 23 of 23 jobs (``make formal``)
+     - met, with the limits of the formal note
    * - 30 one-line mutants, each killed or proved equivalent, at most two waived.
      - Mutants
      - ``make mutants``.
-     - 25 killed, 4 equivalent, 1 waived (``make mutants``, earlier RTL)
-     - met on the earlier RTL. Rows 1, 3, 5, 7, 16 to 19, 24, 26 and 27 lie in files that have changed since, and the notes record no run of them since
+     - 25 killed, 4 equivalent, 1 waived (``make mutants``)
+     - met
    * - Model check of the ring and reference ordering.
      - Model check of the memory ordering rules
      - ``make model``, outside CI. Its counterexamples run as ``ring_full_start``, ``release_reuse`` and ``cut_half_read`` of ``unit/stg``, and as ``tnr_static`` and section ``r1`` of ``unit/tnr``.
@@ -327,8 +327,8 @@ Sign-off
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 1,366 s on two cores with the other cores loaded (earlier RTL, six top-level cases fewer than now)
-     - met on the earlier RTL, not timed on the present one
+     - 1,950 s on two cores with the other cores loaded (``.ci/run``)
+     - missed by 150 s on a loaded machine, not timed on an idle one (known issues)
    * - A release has every feature and no known data corruption or hang.
      - Known issues
      - ``release_reuse`` and the other release cases of ``unit/stg``, the ``release_unpaired_*`` top-level cases and the ring reader model of ``make model`` for the release of slots, which was the last known hang. ``tnr_odd_height`` for the reference row clamp at an odd ``HEIGHT``, the last known corruption, found by the stress runs outside the suite (verification note, Stress runs).

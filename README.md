@@ -58,7 +58,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 30 minutes on two cores (1,794 s by its steps, `env HOME= CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present RTL, while three layouts loaded the other cores): lint 17 s, elab 27 s, test 875 s, coverage 5 s, formal 68 s, mutants 802 s, and it ended with `174 passed, 0 failed`, with no expected failure. It has not been timed on an idle machine. The self-test of `syn/report.py` came after that run and takes about 2 s.
+`.ci/run` took 33 minutes on two cores (1,950 s by its steps, `env HOME= CI=true taskset -c 4,5 bash .ci/run` in a fresh clone of the present RTL, while two layouts, `make synth` and `make gls` loaded the other cores): lint 34 s, elab 54 s, test 1,014 s, coverage 7 s, formal 88 s, mutants 753 s, and it ended with `182 passed, 0 failed`, with no expected failure. It has not been timed on an idle machine.
 
 ## Measured results
 
@@ -80,12 +80,12 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | met by `inu_mem`, `inu_rx` and `inu_stat` (with their reset timed) and `inu_stg`; `inu_mrg` routed, missing hold at BC by 8.5 ps; `inu_csr`, `inu_snr` and `inu_tnr` not routed (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 53 s, run 127 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 55 s, run 1,111 s) | `make gls` |
-| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 18 of 18 RTL cover statements | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 20 of 20 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, seven deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the four builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
-| CI time, six targets | aims at half an hour | 1,794 s on two cores, other cores loaded | `.ci/run` |
+| CI time, six targets | aims at half an hour | 1,950 s on two cores, other cores loaded | `.ci/run` |
 
 The coverage figures are from the `.ci/run` above, one run of the whole suite with random initial state.
 
