@@ -8,7 +8,6 @@ Targets
 
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60`` and ``bw_4k60_tnr``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
-
 - ``.ci/run`` took 1,950 s on two cores while layouts, ``make synth`` and ``make gls`` loaded the other cores, 150 s over its aim of half an hour, with 1,014 s in ``make test`` and 753 s in ``make mutants``. It has not been timed on an idle machine.
 
 Layout and gate-level check
