@@ -228,8 +228,8 @@ We found no fault in the partitions. By the notes no output of a partition depen
      - ``geometry_behind_absent`` in the ``inu_stg`` unit testbench: the case of the review at stagger 0 and a latency of about 450 cycles, 64x8, then a 64x8 frame without a long exposure, then 128x10, and the same with the widths falling, compared exactly, with two frames queued behind the one that the join finishes at two frame ends. It passes on the RTL before and after this review. A copy of the RTL whose select followed the newest queued frame, without the wait for the struct and without ``select_one_ahead``, failed it (the frame without a long exposure padded to 64 beats a line). Assertions ``frame_at_queue_head`` of ``inu_stg_join`` and ``inu_stg_rd``, and ``select_one_ahead`` of ``inu_stg``. At the top level ``reader_ahead_widen`` and ``reader_ahead_narrow`` bring the timing of the case and pass, but cannot reach its scene, because the reader waits (known-issues list).
    * - V4. A short start of frame that finds the long frame in progress at S to S + 2 lines after that long frame has already paired. Default build, ``WIDTH`` 3840, ``HEIGHT`` 8, stagger 2. Frame f - 1 has left the output, and the output is held from short line 2 of frame f (context a) as in V1, so the short FIFO reaches its fill limit of 3,838 and the rest of f is dropped. The long frame of f + 1 takes context b, its short start of frame pairs at 2 long lines and takes the first kept entry (3,839), and the rest of that line is dropped at the limit. The short exposure then restarts while the long frame holds 3 lines, so a short start of frame g cuts f + 1 after one line. The ingress rule (architecture note, Ingress and pairing) names the long frame in progress as the partner whenever it holds S to S + 2 lines and does not exclude one that has paired, and the Errors table gives the outcome without a partner only when no long frame holds S to S + 2 lines. Built from the notes, g pairs with the long frame of f + 1 in context b, takes the second kept entry (3,840), and leaves context c free. About five line pairs later the long start of frame of f + 2 takes c, its short start of frame pairs at 2 lines, and its beat finds all 3,840 entries taken, with the outcome of V1 until reset. The two-entry argument (interface note, Input stream) counts one context for every short frame that starts, which holds only if no two short frames share one. Sharing is a fault even without a stall. The end of frame of f + 1 frees b while g is still in the pipeline, the next grant rewrites b under g, and the join releases the long entry that g names when it ends f + 1.
      - high
-     - The architecture note (Ingress and pairing) and the interface note (Errors) must say that a long frame that has a short partner is never a partner again, and that a short start of frame that finds only such a frame is joined with the long exposure absent in a new context with ``MISSING``. The long frame stays with its first partner and is released when the join ends that frame (interface note, Overflow). In the case above g then takes c, and the long and short starts of frame of f + 2 find no context and are discarded, so two kept entries suffice. The argument in the interface note (Input stream) should rest on that rule. Every short frame with an entry in the short FIFO holds a context that no other frame holds, so the long or the short start of frame of a third frame after the newest ordinary entry finds no free context. A paired short start of frame needs no free context of its own, so the present wording, in which the later short start of frame finds none, does not cover it. Whether the RTL already refuses a paired long frame was not checked, because the RTL was not read. The ring model of the memory-ordering model check pairs only an unpaired frame, but that covers ``inu_stg``, not the decision in ``inu_rx``.
-     - Not covered by a case that the notes name (the tests were not read). Proposed: the case as worked here at the top level (3840 x 8, stagger 2, the short exposure restarted at 3 long lines, the output held from short line 2 of f until just after the short start of frame of f + 2), expecting g absent with ``MISSING`` in its own context, both starts of frame of f + 2 refused, then exact frames, and the same restart without a stall, compared exactly. The assertion ``sof_finds_room`` of ``inu_stg`` would show the refusal.
+     - Fixed in the notes, and the RTL already had the rule: ``inu_rx`` takes the long frame in progress as a partner only while it has none, and a short start of frame that finds it paired starts a frame of its own in a new context with the long exposure absent. The architecture note (Ingress and pairing) and the interface note (Configuration and shadowing) now state it. With it, g takes c in the case above, both starts of frame of f + 2 find no context and are discarded, and two kept entries suffice.
+     - Not covered by a top-level case. The reference of the ``inu_rx`` unit testbench follows the same rule, and whether its random runs restart a short exposure within S + 2 lines of a paired long frame was not checked. The assertion ``sof_finds_room`` of ``inu_stg`` would show a refused start of frame in any case. Listed in the known issues.
    * - V5. The two-entry argument against the other cases of this review. A context is freed only when its end of frame has been taken at the output and its reference writes are answered, never at the join, so a frame with any entry in the short FIFO holds its context. A frame end that is the newest ordinary entry at the limit has its frame's last beat in front of it, so that frame still holds its context, and a frame end dropped between frames cannot stand at the limit, because everything in front of it has left. A FIFO of markers alone holds at most one start of frame per context and one frame end per frame taken, a few entries against at least 1,280. A frame whose first beat is its only beat, a frame without a long exposure and a frame in the kept entries each hold a context of their own. A long frame released unpaired or at a cut has no entry and frees only its own context. A short start of frame discarded with ``ENABLE`` clear or for want of a context takes no context, its frame end waits at the limit and a second discard raises nothing. The takeover after a dropped long start of frame passes on a context that the long frame could take only while one was free. A start of frame in the cycle that frees a context comes after the freeing frame has left the FIFO. Reset clears the FIFO, the waiting frame end and every context together.
      - none
      - No fault beyond V4.

@@ -154,7 +154,7 @@ Configuration and shadowing
 
 Firmware writes the pending set and then sets ``CTRL.APPLY``. At the next long-exposure start of frame that the block accepts, the pending set is copied into the committed set and ``APPLY`` clears. At every accepted long start of frame the committed set (after that copy) is also copied into one of three frame contexts, and the frame carries the index of its context through the whole pipeline. Every unit takes its settings from the context of the frame it is working on, so a unit that starts a frame late still sees that frame's settings.
 
-A short start of frame that finds no long partner takes a new context, copied from the committed set after any pending ``APPLY`` has been taken. The one exception follows a dropped long start of frame beat (see Overflow under Errors).
+A long frame pairs with one short frame only, so a short start of frame that arrives while the long frame in progress already has its partner finds none. A short start of frame that finds no long partner takes a new context, copied from the committed set after any pending ``APPLY`` has been taken. The one exception follows a dropped long start of frame beat (see Overflow under Errors).
 
 A context is freed when the frame's end of frame has been taken at the output and all its reference writes have received their write responses. A long frame that is released without a short partner frees its context at once. A start of frame that finds no free context drops its frame (see Errors).
 
