@@ -206,6 +206,8 @@ A ring reader one frame ahead of the join is safe with one select, because the j
 
 We found no fault in the partitions. By the notes no output of a partition depends on one of its inputs. The input ready of ``inu_snr_front`` is a gate on registers of the front, every other signal leaves a flip-flop or a multiplexer of flip-flops, and in ``inu_tnr`` the pipeline enable, the take and the writer's pending code are formed in each partition from registers that cross the cut. The one combinational crossing runs from that input ready into the table counter of ``inu_snr_mean``. The 880 ps outside each port leave each side 1,292 ps (2,222 ps less 50 ps of uncertainty and 880 ps), so the two layouts would accept up to 2,584 ps for a path that has 2,172 ps. What keeps the crossing short is its depth (a gate on one side, an AND into a counter on the other), just as a registered port relies on the short path behind its register, and only ``make synth`` times the whole path, on the whole top before layout. The cuts add no register to the pixel path. The largest partition, ``inu_tnr_front``, has 34,504 cells from a synthesis of the partition alone, which leaves about 10,000 cells for the buffers that layout adds before the 45,000-cell limit.
 
+A further review took the fix of V1 and V2, two entries kept for starts of frame where the first review proposed three, against the same notes. It found V4, a rule of the pairing that the RTL had and the notes did not state, and no other case that needs a third entry (V5).
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 32 30
