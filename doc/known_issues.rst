@@ -13,19 +13,17 @@ Targets
 Layout and gate-level check
 ---------------------------
 
-The layout runs unit by unit, each unit as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). Attempts count afresh on the RTL in which every unit takes its own settings, two per unit. The runs are in the README (Layout), and release 1.0 is not declared because of the misses below.
+The layout runs unit by unit, and partition by partition for ``inu_snr`` and ``inu_tnr``, each as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). The runs are in the README (Layout), and release 1.0 is not declared because of the first two items below.
 
-- ``inu_mrg`` misses hold at BC after two attempts. Attempt 1 routed every net with no DRC violation and met setup at both corners (+545.9 ps at WC), but hold at BC was -8.5 ps worst and -232.6 ps total, on paths from settings registers into the metric pipeline, from the metric into the window's RAM macros and from the ghost-table input port. Hold had been repaired to the 10 ps margin on the wires estimated after global routing (+10.1 ps), and the routed wires took more. Attempt 2 took the routed layout of attempt 1, extracted its wires, repaired hold on them (33 buffers for 118 endpoints, -8.5 ps to +10.3 ps) and routed again, in a script run through the flow's ``run`` step on a copy rather than through ``make pnr``. The second detailed routing lost the connectivity of nets whose wires the repair had split (``checkConnectivity``) and ended in a crash of OpenROAD, so the step was not kept in the flow. The best figure is attempt 1: hold -8.5 ps at BC, 0 DRC.
-- ``inu_csr`` is not routed after two attempts. Both ran from the same global routing, which met setup and hold (+9.6 ps setup at WC, the smallest margin of the units, and +16.8 ps hold, with 93 hold buffers). Attempt 1 was stopped at the start of detailed routing for memory. Attempt 2 ended its first pass of detailed routing with 13,889 violations at 16.7 GB, and was stopped at 30% of its second pass (10,284 violations, 17.2 GB), because a pass took about an hour on a loaded machine and many more were needed. The best figure is the global routing.
-- ``inu_snr`` is not routed after two attempts. Attempt 1 met setup and hold after global routing (+242.8 ps setup at WC, hold repaired with 2,171 buffers, 90,175 cells). In attempt 2 its detailed routing reached 8.5 GB at 10% of the first iteration, beside ``inu_csr`` at 13 GB, and was stopped for memory. The detailed routing of ``inu_mrg`` (32,000 cells) peaked at 10.9 GB and that of ``inu_csr`` (54,000 cells) reached 17.2 GB, so ``inu_snr`` (90,000 cells) needs more than a machine of 24 GB holds beside anything else. The best figure is the global routing of attempt 1.
-- ``inu_tnr`` is not routed after two attempts. Attempt 1 was stopped in global placement for memory. Attempt 2, on the RTL before its settings registers, repaired hold with 547 buffers and missed setup after global routing by 7.2 ps at WC (total -10.9 ps, 12 endpoints), on paths from the settings port (``tnr_scale_lo``) into the blend pipeline, and was stopped before detailed routing for memory. The RTL now keeps every setting that feeds arithmetic in a register behind the port: after synthesis the worst path from that port has +875.7 ps instead of +48.0 ps. A run on that RTL was stopped in global routing for memory, so its layout figures are still to come.
-- ``inu_snr`` and ``inu_tnr`` are the largest units (84,918 and 79,870 cells in ``make synth``), and a smaller ``MAX_WIDTH`` does not shrink them, because their size is datapath rather than line storage, so a reduced build does not help.
-- The rows of ``inu_stg`` and ``inu_mrg`` were run before ``syn/constraint.sdc`` timed a unit's ``rst_ni``. Those runs took ``rst_ni`` as a false path, as at the top, although a unit's reset comes from the synchronizer in ``inu_top`` on the same clock, so their recovery and removal checks were not made. ``inu_mem``, ``inu_rx`` and ``inu_stat`` were run again with the reset timed and met (recovery +1,066.9, +873.0 and +794.8 ps at WC, removal +17.7, +16.1 and +43.4 ps at BC). The other units need the same run before a release.
+- ``inu_csr`` has no routed layout. At 44% utilization and a placement density of 0.55, two attempts ran from the same global routing, which met setup and hold (+9.6 ps setup at WC and +16.8 ps hold). Attempt 1 was stopped at the start of detailed routing for memory. Attempt 2 ended its first pass of detailed routing with 13,889 violations at 16.7 GB and was stopped at 30% of its second pass (10,284 violations, 17.2 GB), because a pass took about an hour and many more were needed. The best figure is that global routing. The unit now spreads its cells (25%, density 0.40), so attempts count afresh, but its detailed routing needs about 17 GB, so it must have the machine to itself and has not been run.
+- ``inu_stg``, ``inu_snr_front``, ``inu_tnr_back`` and ``inu_tnr_ctrl`` have no layout on the present RTL. They did not fit in the memory and time left beside the other runs, which took two or three at a time.
+- A unit laid out as partitions is never routed whole, so the wires between its partitions are timed only by ``make synth``, on the whole top before placement. Each partition meets its port budgets, and every signal between partitions leaves a register except the input ready of ``inu_snr``, which crosses from ``inu_snr_front`` into the table counter of ``inu_snr_mean``. The budgets would accept up to 2,584 ps on that path, which has 2,172 ps, and only its short logic on each side keeps it well inside (design review, Review of the frame end, the shared select and the partitions).
+- The rows of ``inu_mem``, ``inu_stat``, ``inu_mrg`` and ``inu_snr_range`` were read by ``syn/report.py`` before it required the recovery and removal sections and counted failed steps. Their recovery and removal figures were read from the same reports, and their build folders were not kept, so they were not read again.
 - ``make pnr`` counts a net as routed when it has a wire, and does not check that the wire reaches every pin of the net. An open inside a routed net is caught only where the router or the flow reports it.
 - Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.
-- ``make synth`` is not repeatable to the cell: two runs on the same RTL of ``inu_snr`` and ``inu_csr`` gave 85,092 and 86,072 cells for ``inu_snr`` and 54,701 and 54,577 for ``inu_csr``. Each unit's layout synthesizes the unit again on its own, so its cell count differs from the ``make synth`` table too.
+- ``make synth`` is not repeatable to the cell: two runs on the present RTL gave 86,254 and 86,351 cells for ``inu_snr`` and 32,696 and 32,781 for ``inu_mrg``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). On an earlier netlist, output beat 4 of the first frame had unknown pixel bits from an unknown start, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The smoke case from an unknown start was not run on the final netlist, so that start is covered only by the reset check of the whole netlist, which passes.
-- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The final netlist has 304,325 cells.
+- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The present netlist has 305,188 cells.
 
 Area
 ----

@@ -77,9 +77,9 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.1 kbit (464,896 macro bits in 41 macros, 37,250 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +457.3 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions | `make synth` |
-| Layout, every unit routed with no DRC violation and no negative slack at WC and BC | every unit | met by `inu_mem`, `inu_rx` and `inu_stat` (with their reset timed) and `inu_stg`; `inu_mrg` routed, missing hold at BC by 8.5 ps; `inu_csr`, `inu_snr` and `inu_tnr` not routed (see Layout below) | `make pnr` |
-| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 53 s, run 127 s) | `make gls` |
-| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 55 s, run 1,111 s) | `make gls` |
+| Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_mrg`, `inu_stat`, `inu_snr_range`, `inu_snr_mean` and `inu_tnr_front`; `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` not yet run on the present RTL (see Layout below) | `make pnr` |
+| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 154 s, run 324 s) | `make gls` |
+| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 119 s, run 1,572 s) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 20 of 20 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
@@ -109,34 +109,38 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 ### Layout
 
-Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The minimum port delay is 32 ps, the fastest clock-to-output delay of the library's flip-flops at the BC corner, and hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `inu_rx` and `inu_stg` get a lower utilization (30% and 25%) than the other units (40%), for their pins and their tallest macro. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
+Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The minimum port delay is 32 ps, the fastest clock-to-output delay of the library's flip-flops at the BC corner, and hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
 
-`syn/report.py` gives a unit met only when every net is routed, the router reports no DRC violation, setup, hold, recovery and removal have no negative slack at WC and BC, and the reset reaches recovery and removal checks at both corners. A missing or failed step, log, report line or path report, an untimed cell or a corner without a timed path fails the report instead of passing it, and `syn/test_report.py` runs each of these cases in `make test`. The rows below were read before the report checked recovery and removal itself.
+Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and `inu_csr` 25% with a placement density of 0.40 for its dense selects. `inu_mrg` repairs hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left edge to the macros. `syn/config.mk` gives the reason for each.
 
-Each row is from `make pnr UNIT=<unit>`, read by `syn/report.py` (worst slack in ps; no routed run has a total negative slack other than the one given). Two attempts count per unit on the RTL in which every unit takes its own settings. Since these runs the RTL of the units has changed only in `inu_tnr` (its settings registers) and in assertions, which synthesis does not see (Yosys reads the same design before and after). The column Reset says whether the run timed the unit's `rst_ni`, which `syn/constraint.sdc` does only since the last runs of `inu_mem`, `inu_rx` and `inu_stat`. All three met with it: recovery +1,066.9, +873.0 and +794.8 ps at WC, removal +17.7, +16.1 and +43.4 ps at BC.
+`inu_snr` and `inu_tnr` are too large to route in 24 GB as one top (about 86,000 and 80,000 cells, and detailed routing needs about 0.3 GB per thousand cells), so each is laid out as three partitions (architecture note, Partitions). A partition is laid out as its own top from the same `syn/config.mk` and `syn/constraint.sdc`, with the same port budgets, and `make synth` finds no input-to-output path in any partition. The other six units run whole.
 
-| Unit | Attempt | Cells | Utilization | Setup WC / BC | Hold WC / BC | Nets unrouted | DRC | Reset | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| inu_mem | 2 | 3,083 | 51% | +104.1 / +264.1 | +8.3 / +10.1 | 0 of 3,838 | 0 | timed | met |
-| inu_rx | 2 | 15,986 | 32% | +421.0 / +867.9 | +13.9 / +11.1 | 0 of 17,382 | 0 | timed | met |
-| inu_stat | 2 | 12,795 | 42% | +231.8 / +325.7 | +17.9 / +10.5 | 0 of 14,685 | 0 | timed | met |
-| inu_stg | 1 | 22,935 | 26% | +99.6 / +271.0 | +30.2 / +15.2 | 0 of 24,943 | 0 | not timed | met |
-| inu_mrg | 1 | 32,094 | 41% | +545.9 / +1,013.5 | +25.8 / -8.5 | 0 of 32,559 | 0 | not timed | missed: hold at BC, -8.5 ps worst, -232.6 ps total; attempt 2 (hold repair after routing, run on a copy of attempt 1's routed layout through the flow's `run` step) ended in a crash of the router |
-| inu_csr | 1 and 2 | | 44% | +9.6 at WC after global routing | +16.8 after global routing | not routed | 13,889 after the first pass | not timed | missed: detailed routing stopped in its second pass (10,284 violations, 17.2 GB) |
-| inu_snr | 1 and 2 | 90,175 | 41% | +242.8 at WC after global routing | +10.1 after global routing | not routed | | not timed | missed: detailed routing stopped for memory at 10% of its first pass |
-| inu_tnr | 1 and 2 | | 41% | -7.2 at WC after global routing (total -10.9) | +10.3 after global routing | not routed | | not timed | missed: setup after global routing, on the RTL before its settings registers; not routed for memory |
+`syn/report.py` gives a unit or partition met only when every net is routed, the router reports no DRC violation, setup, hold, recovery and removal have no negative slack at WC and BC, and the reset reaches recovery and removal checks at both corners. A missing or failed step, log, report line or path report, an untimed cell or a corner without a timed path fails the report instead of passing it, and `syn/test_report.py` runs each of these cases in `make test`.
 
-The four units that met, and `inu_mrg` but for hold at BC, have every net routed with no DRC violation. `inu_mem` took 0.29 hours and 1.7 GB, `inu_rx` 0.64 hours and 5.6 GB, `inu_stat` 0.83 hours and 6.2 GB. Detailed routing took 10.9 GB for `inu_mrg` and over 17 GB for `inu_csr`, so `inu_snr` and `inu_tnr`, the largest units, did not fit on a machine of 24 GB beside the other runs (see Known issues).
+Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps). Attempts count afresh, two per unit or partition, on each change of the RTL that the unit's netlist sees, and on each change of its utilization, placement density or hold margin. The column RTL says whether the run was on the present RTL. Rows marked "before the report checks" were read by `syn/report.py` before it required the recovery and removal sections, and their recovery and removal figures were read from the same `6_sta` reports.
+
+| Unit or partition | Attempt | RTL | Cells | Utilization | Setup WC / BC | Hold WC / BC | Recovery WC / removal BC | Nets unrouted | DRC | Hours, peak GB | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| inu_rx | 1 | present | 16,175 | 32% | +437.3 / +890.8 | +23.0 / +13.4 | +963.1 / +20.1 | 0 of 17,571 | 0 | 0.90, 5.7 | met |
+| inu_stg | none | present | | | | | | not run | | | not yet run |
+| inu_mem | 2 | unchanged since | 3,083 | 51% | +104.1 / +264.1 | +8.3 / +10.1 | +1,066.9 / +17.7 | 0 of 3,838 | 0 | 0.29, 1.7 | met, before the report checks |
+| inu_mrg | 1 with a hold margin of 40 ps | present (Area) | 35,387 | 42% | +523.0 / +1,014.1 | +66.0 / +16.0 | +952.8 / +42.5 | 0 of 35,858 | 0 | 1.47, 11.6 | met, before the report checks |
+| inu_stat | 2 | unchanged since | 12,795 | 42% | +231.8 / +325.7 | +17.9 / +10.5 | +794.8 / +43.4 | 0 of 14,685 | 0 | 0.83, 6.2 | met, before the report checks |
+| inu_csr | none at 25% | present | | 25% | | | | not run | | | not run at its present settings; at 44% two attempts did not finish detailed routing (Known issues) |
+| inu_snr_front | none | present | | | | | | not run | | | not yet run |
+| inu_snr_range | 1 | present | 22,339 | 41% | +159.9 / +737.5 | +54.2 / +27.9 | +1,202.3 / +28.6 | 0 of 22,648 | 0 | 1.38, 6.7 | met, before the report checks |
+| inu_snr_mean | 1 | present | 33,311 | 41% | +474.6 / +850.6 | +25.4 / +14.1 | +1,111.8 / +14.1 | 0 of 33,693 | 0 | 1.62, 9.9 | met |
+| inu_tnr_front | 1 | present | 33,741 | 41% | +229.8 / +730.4 | +15.9 / +11.8 | +1,165.4 / +30.6 | 0 of 33,720 | 0 | 1.79, 10.7 | met |
+| inu_tnr_back | none | present | | | | | | not run | | | not yet run |
+| inu_tnr_ctrl | none | present | | | | | | not run | | | not yet run |
+
+Every row that met has every net routed and no DRC violation. The last runs ran two or three at a time on a machine of 8 cores and 24 GB, each detailed routing with 4 threads, started so that the sum of their expected peaks stayed below about 20 GB. The peak of detailed routing was 0.3 GB per thousand cells or less in every run. `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out on the present RTL: `inu_csr` needs about 17 GB for detailed routing and must have the machine to itself at its lower utilization. `inu_stg`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` did not fit in the memory and time left beside the runs above. A first run of `inu_stg` on the RTL with one settings select, before its pins left the left edge, stopped in clock-tree synthesis, where the port buffers found no room between the small macros (DPL-0036). A first run of `inu_snr_front` was stopped in detailed routing for memory, beside `inu_snr_mean`, and run again later from its global routing.
 
 ## Release
 
-Release 1.0 is not declared. A release must pass `make pnr` on every unit and have no known hang, and on the final RTL:
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition and have no known hang, on the final RTL. On the present RTL `inu_rx`, `inu_mem`, `inu_mrg`, `inu_stat`, `inu_snr_range`, `inu_snr_mean` and `inu_tnr_front` meet every layout criterion, and `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out. The hang of a cut short frame whose next start of frame is discarded is fixed: every start of frame that `inu_rx` discards now ends the short frame it cuts (`enable_clear_cut_short`, `cut_no_context` and the other cases of the test plan row pass). So are the faults of the short FIFO that the fifth design review found, and no known issue names a corruption or a hang.
 
-- `inu_mem`, `inu_rx`, `inu_stat` and `inu_stg` meet every layout criterion. `inu_mem`, `inu_rx` and `inu_stat` have been run again since a unit's reset is timed, and `inu_stg` needs that run. The RTL of `inu_rx` and `inu_stg` has changed since their layouts (the short frame end that a discarded start of frame sends, and one settings select in `inu_stg`), so both need another run.
-- `inu_mrg` misses hold at BC by 8.5 ps after two attempts. `inu_csr` met setup and hold after global routing, and its detailed routing did not finish in two attempts. `inu_snr` and `inu_tnr` have not been routed, because their detailed routing does not fit in the memory of the machine beside other runs. `inu_tnr`'s settings path that missed setup after global routing is now registered in the RTL, which has not been laid out since.
-- `overflow_discarded_sof` and `overflow_two_sof_stall` fail. A short start of frame that meets a short FIFO whose entry kept for a start of frame is taken (an output stall across two short starts of frame) is refused, that frame is lost, and every later frame is joined with the long lines and context of the frame before it until reset. The fix is proposed in the design review and not yet made.
-
-Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target, and `make gls` passes on the netlist of the final RTL. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
+Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
 ## Known issues
 
