@@ -138,7 +138,7 @@ Every row that met has every net routed and no DRC violation. The last runs ran 
 
 ## Release
 
-Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition and have no known hang, on the final RTL. On the present RTL `inu_rx`, `inu_mem`, `inu_mrg`, `inu_stat`, `inu_snr_range`, `inu_snr_mean` and `inu_tnr_front` meet every layout criterion, and `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out. The hang of a cut short frame whose next start of frame is discarded is fixed: every start of frame that `inu_rx` discards now ends the short frame it cuts (`enable_clear_cut_short`, `cut_no_context` and the other cases of the test plan row pass). So are the faults of the short FIFO that the fifth design review found, and no known issue names a corruption or a hang.
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition and have no known hang, on the final RTL. On the present RTL `inu_rx`, `inu_mem`, `inu_mrg`, `inu_stat`, `inu_snr_range`, `inu_snr_mean` and `inu_tnr_front` meet every layout criterion, and `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out. The hang of a cut short frame whose next start of frame is discarded is fixed: every start of frame that `inu_rx` discards now ends the short frame it cuts (`enable_clear_cut_short`, `cut_no_context` and the other cases of the test plan row pass). So are the two faults of the short FIFO that the design review found in that change (design review, Review of the frame end, the shared select and the partitions, V1 and V2), and no known issue names a corruption or a hang.
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
