@@ -257,7 +257,7 @@ Detailed routing needs about 0.3 GB per thousand cells, so a unit far above 45,0
      - ``inu_snr_wgt`` (weight table, table lookup, weighted codes and sums) and ``inu_snr_norm``
      - 34,368
 
-The cell counts are from the synthesis step of the flow on each partition alone. The weight module alone had 48,000 cells, so the cut runs through it, between the range index and the table lookup, where both the codes and the 4-bit indices are registered. The step control and the output register must stay together, because the input ready combines the skid state with the frame state and would otherwise pass through a partition from input to output. The pipeline enable is the inverted skid valid, a register of the front. In the synthesized netlist of ``inu_snr_mean`` its buffer tree reaches the last enable about 300 ps after the port, well inside the 1,290 ps that the port budgets leave. The two expansions (7,449 cells each) were nearly all of the logic in the unit's own module. They feed the output register and sit in the front, which balances the three partitions.
+The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``, on each partition alone. In ``make synth`` the partitions have 211, 344 and 580 input bits and 391, 413 and 29 output bits in the order of the table, and no input-to-output path. The weight module alone had 48,000 cells, so the cut runs through it, between the range index and the table lookup, where both the codes and the 4-bit indices are registered. The step control and the output register must stay together, because the input ready combines the skid state with the frame state and would otherwise pass through a partition from input to output. The pipeline enable is the inverted skid valid, a register of the front. In the synthesized netlist of ``inu_snr_mean`` its buffer tree reaches the last enable about 300 ps after the port, well inside the 1,290 ps that the port budgets leave. The two expansions (7,449 cells each) were nearly all of the logic in the unit's own module. They feed the output register and sit in the front, which balances the three partitions.
 
 The weight table starts on the cycle that the frame's first beat is taken, as before. ``inu_snr_mean`` therefore takes the input valid, the start-of-frame bit and the filter enable from the unit's ports and the input ready from the front, and they end in the table's counter. The other lane has no green diagonal, and its four taps there are zero at every cut, so that each partition synthesized alone keeps only the 20 range-index multipliers.
 
@@ -279,7 +279,7 @@ The weight table starts on the cycle that the frame's first beat is taken, as be
      - Frame control, settings select, reference-buffer records, error and done events, reader ``inu_tnr_rd``, writer ``inu_tnr_wr``
      - 20,512
 
-The cell counts are from a synthesis of each partition alone. The blend pipeline still moves as one, under the enable formed from the output FIFO's level and the writer's room flag. Both are flip-flops, and each partition forms its own copy of the enable from them, so only the two levels cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
+The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``. In ``make synth`` the partitions have 178, 425 and 382 input bits and 206, 103 and 363 output bits in the order of the table, and no input-to-output path. The blend pipeline still moves as one, under the enable formed from the output FIFO's level and the writer's room flag. Both are flip-flops, and each partition forms its own copy of the enable from them, so only the two levels cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
 
 Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flops. The front gets the input FIFO, because the compander's first multiply must start at a flop, and it registers the compander set of the read buffer from the record that the frame control selects at the frame's setup. Each setting that feeds arithmetic is registered in the partition that computes with it. The cut between front and back sits after stage 2, whose slope product leaves a register, so the back's first stage is only a clamp. The cuts add no cycle, and the latencies of the filter are those of the unit before the cut.
 
