@@ -37,6 +37,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
+- The top-level testbench leaves the ``irq_o`` pin unread. Interrupts are checked only through ``IRQ_STATUS``, read at the end of each case, and in the ``inu_csr`` unit testbench.
 - Mutant row 16 (the reset value of ``s0_valid_q`` in ``inu_snr_front`` set to 1) is waived. It changes no output, because the stage-0 registers load on every edge while reset is held, and eqy cannot follow the extra step through the line buffer and window pipeline (mutants note, Waiver).
 - ``make lint`` waives three Verilator rules in ``lint/verilator.vlt`` (unused package parameters, the asynchronous reset that also appears in ``disable iff``, and the file name of the macro models), and 12 lines of the RTL carry an inline Verilator waiver with its reason beside it.
 - The unit testbenches start from reset with their flip-flops at zero, not from a random state. Only the top-level cases run with random initial values.
