@@ -134,7 +134,7 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps). Attemp
 | inu_tnr_back | none | present | | | | | | not run | | | not yet run |
 | inu_tnr_ctrl | none | present | | | | | | not run | | | not yet run |
 
-Every row that met has every net routed and no DRC violation. The last runs ran two or three at a time on a machine of 8 cores and 24 GB, each detailed routing with 4 threads, started so that the sum of their expected peaks stayed below about 20 GB. The peak of detailed routing was 0.3 GB per thousand cells or less in every run. `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out on the present RTL: `inu_csr` needs about 17 GB for detailed routing and must have the machine to itself at its lower utilization. `inu_stg`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` did not fit in the memory and time left beside the runs above. A first run of `inu_stg` on the RTL with one settings select, before its pins left the left edge, stopped in clock-tree synthesis, where the port buffers found no room between the small macros (DPL-0036). A first run of `inu_snr_front` was stopped in detailed routing for memory, beside `inu_snr_mean`, and run again later from its global routing.
+Every row that met has every net routed and no DRC violation. The last runs ran two or three at a time on a machine of 8 cores and 24 GB, each detailed routing with 4 threads, started so that the sum of their expected peaks stayed below about 20 GB. The peak of detailed routing was about 0.3 GB per thousand cells at 32% to 42% utilization, while `inu_stg` at 25%, with about 21,000 cells in synthesis, took over 14 GB, so the die area counts as well as the cells. `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out on the present RTL: `inu_csr` took 17 GB in detailed routing at 44% and may need more at 25%, as the larger die of `inu_stg` did, so it must have the machine to itself. `inu_stg`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` did not fit in the memory and time left beside the runs above. A first run of `inu_stg` on the RTL with one settings select, before its pins left the left edge, stopped in clock-tree synthesis, where the port buffers found no room between the small macros (DPL-0036). `inu_snr_front` reached detailed routing twice, and both runs were stopped there for memory, beside `inu_snr_mean` (at 9.8 GB in its first pass) and beside `inu_stg`, whose detailed routing took 12 GB at 25% utilization. Its global routing is all it has, and these two runs are not counted as attempts, because neither layout was finished.
 
 ## Release
 
