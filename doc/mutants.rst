@@ -207,7 +207,7 @@ Row 16 (``s0_valid_q`` reset to 1 in inu_snr) is waived. After reset the mutant 
 Run
 ---
 
-``make mutants`` ran all 30 rows as part of ``.ci/run`` on two cores and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. That run was made before the spatial and temporal filters were split into partitions, before ``inu_stg`` took one settings select and before a discarded short start of frame ended the short frame in progress. Rows 1, 3, 5, 7, 16 to 19, 24, 26 and 27 lie in files that have changed since (rows 16 to 18 now in ``inu_snr_front`` and row 27 in ``inu_tnr_ctrl``), and no run of them on the present RTL is recorded. The README gives the time of this step in the last ``.ci/run``, most of which goes to the eqy proofs and the builds of the copies.
+``make mutants`` ran all 30 rows as part of ``.ci/run`` on two cores and ended with ``30 passed, 0 failed``. Of these rows 25 were killed, four were proved equivalent and one was waived. That run was on the present RTL, with rows 16 to 18 in ``inu_snr_front`` and row 27 in ``inu_tnr_ctrl``. The README gives the time of this step in the last ``.ci/run``, most of which goes to the eqy proofs and the builds of the copies.
 
 Row 8 was proved equivalent in earlier runs, because ``read_once_q`` then fed only the ``line_read_once`` assertion. The reader assertions of the ring-queue contract now read it too, and ``unit/stg`` kills the mutant with ``return_of_line_in_read``, so its verdict and eqy file were removed. The full run above has that verdict. Note that row 8 changes a register of the simulation-only code of ``inu_stg_queue``, which synthesis never sees, so its kill shows that the assertions read that register, not that the testbench catches a fault of the design.
 
