@@ -122,19 +122,19 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps). Attemp
 | Unit or partition | Attempt | RTL | Cells | Utilization | Setup WC / BC | Hold WC / BC | Recovery WC / removal BC | Nets unrouted | DRC | Hours, peak GB | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | inu_rx | 1 | present | 16,175 | 32% | +437.3 / +890.8 | +23.0 / +13.4 | +963.1 / +20.1 | 0 of 17,571 | 0 | 0.90, 5.7 | met |
-| inu_stg | none | present | | | | | | not run | | | not yet run |
+| inu_stg | none | present | | | | | | | | | no finished layout (Known issues) |
 | inu_mem | 2 | unchanged since | 3,083 | 51% | +104.1 / +264.1 | +8.3 / +10.1 | +1,066.9 / +17.7 | 0 of 3,838 | 0 | 0.29, 1.7 | met, before the report checks |
 | inu_mrg | 1 with a hold margin of 40 ps | present (Area) | 35,387 | 42% | +523.0 / +1,014.1 | +66.0 / +16.0 | +952.8 / +42.5 | 0 of 35,858 | 0 | 1.47, 11.6 | met, before the report checks |
 | inu_stat | 2 | unchanged since | 12,795 | 42% | +231.8 / +325.7 | +17.9 / +10.5 | +794.8 / +43.4 | 0 of 14,685 | 0 | 0.83, 6.2 | met, before the report checks |
 | inu_csr | none at 25% | present | | 25% | | | | not run | | | not run at its present settings; at 44% two attempts did not finish detailed routing (Known issues) |
-| inu_snr_front | none | present | | | | | | not run | | | not yet run |
+| inu_snr_front | none | present | | | | | | | | | no finished layout (Known issues) |
 | inu_snr_range | 1 | present | 22,339 | 41% | +159.9 / +737.5 | +54.2 / +27.9 | +1,202.3 / +28.6 | 0 of 22,648 | 0 | 1.38, 6.7 | met, before the report checks |
 | inu_snr_mean | 1 | present | 33,311 | 41% | +474.6 / +850.6 | +25.4 / +14.1 | +1,111.8 / +14.1 | 0 of 33,693 | 0 | 1.62, 9.9 | met |
 | inu_tnr_front | 1 | present | 33,741 | 41% | +229.8 / +730.4 | +15.9 / +11.8 | +1,165.4 / +30.6 | 0 of 33,720 | 0 | 1.79, 10.7 | met |
-| inu_tnr_back | none | present | | | | | | not run | | | not yet run |
-| inu_tnr_ctrl | none | present | | | | | | not run | | | not yet run |
+| inu_tnr_back | none | present | | | | | | | | | no finished layout (Known issues) |
+| inu_tnr_ctrl | none | present | | | | | | | | | no finished layout (Known issues) |
 
-Every row that met has every net routed and no DRC violation. The last runs ran two or three at a time on a machine of 8 cores and 24 GB, each detailed routing with 4 threads, started so that the sum of their expected peaks stayed below about 20 GB. The peak of detailed routing was about 0.3 GB per thousand cells at 32% to 42% utilization, while `inu_stg` at 25%, with about 21,000 cells in synthesis, took over 14 GB, so the die area counts as well as the cells. `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out on the present RTL: `inu_csr` took 17 GB in detailed routing at 44% and may need more at 25%, as the larger die of `inu_stg` did, so it must have the machine to itself. `inu_stg`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` did not fit in the memory and time left beside the runs above. A first run of `inu_stg` on the RTL with one settings select, before its pins left the left edge, stopped in clock-tree synthesis, where the port buffers found no room between the small macros (DPL-0036). `inu_snr_front` reached detailed routing twice, and both runs were stopped there for memory, beside `inu_snr_mean` (at 9.8 GB in its first pass) and beside `inu_stg`, whose detailed routing took 12 GB at 25% utilization. Its global routing is all it has, and these two runs are not counted as attempts, because neither layout was finished.
+Every row that met has every net routed and no DRC violation. The last runs ran two or three at a time on a machine of 8 cores and 24 GB, each detailed routing with 4 threads, started so that the sum of their expected peaks stayed below about 20 GB. The peak of detailed routing was about 0.3 GB per thousand cells at 32% to 42% utilization, while `inu_stg` at 25%, with about 21,000 cells in synthesis, took over 14 GB, so the die area counts as well as the cells. `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out on the present RTL: `inu_csr` took 17 GB in detailed routing at 44% and may need more at 25%, as the larger die of `inu_stg` did, so it must have the machine to itself. `inu_stg`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` did not fit in the memory and time left beside the runs above, and their runs were not finished (Known issues). A first run of `inu_stg` on the RTL with one settings select, before its pins left the left edge, stopped in clock-tree synthesis, where the port buffers found no room between the small macros (DPL-0036). `inu_snr_front` reached detailed routing twice, and both runs were stopped there for memory, beside `inu_snr_mean` (at 9.8 GB in its first pass) and beside `inu_stg`, whose detailed routing took 12 GB at 25% utilization. Its global routing is all it has, and these two runs are not counted as attempts, because neither layout was finished.
 
 ## Release
 
