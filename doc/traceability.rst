@@ -312,7 +312,7 @@ Sign-off
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
      - ``make pnr``, whose report ``syn/test_report`` checks on synthetic flow reports in ``make test`` (a missing step, log, report line, corner or path report fails it).
-     - ``inu_rx``, ``inu_mem``, ``inu_mrg``, ``inu_stat``, ``inu_snr_range``, ``inu_snr_mean`` and ``inu_tnr_front`` routed on the present RTL with 0 DRC violations and setup, hold, recovery and removal met at WC and BC. ``inu_stg``, ``inu_csr``, ``inu_snr_front``, ``inu_tnr_back`` and ``inu_tnr_ctrl`` not yet laid out on the present RTL. ``inu_snr`` and ``inu_tnr`` run as three partitions each
+     - ``inu_rx``, ``inu_mem``, ``inu_mrg``, ``inu_stat``, ``inu_snr_range``, ``inu_snr_mean``, ``inu_tnr_front`` and ``inu_tnr_ctrl`` routed on the present RTL with 0 DRC violations and setup, hold, recovery and removal met at WC and BC. ``inu_stg``, ``inu_csr``, ``inu_snr_front`` and ``inu_tnr_back`` not yet laid out on the present RTL. ``inu_snr`` and ``inu_tnr`` run as three partitions each
      - missed (README: Layout, and Known issues)
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
      - README: Measured results

@@ -132,13 +132,13 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps). Attemp
 | inu_snr_mean | 1 | present | 33,311 | 41% | +474.6 / +850.6 | +25.4 / +14.1 | +1,111.8 / +14.1 | 0 of 33,693 | 0 | 1.62, 9.9 | met |
 | inu_tnr_front | 1 | present | 33,741 | 41% | +229.8 / +730.4 | +15.9 / +11.8 | +1,165.4 / +30.6 | 0 of 33,720 | 0 | 1.79, 10.7 | met |
 | inu_tnr_back | none | present | | | | | | | | | no finished layout (Known issues) |
-| inu_tnr_ctrl | none | present | | | | | | | | | no finished layout (Known issues) |
+| inu_tnr_ctrl | 1 | present | 21,843 | 43% | +430.7 / +865.2 | +12.7 / +10.6 | +815.5 / +15.1 | 0 of 23,665 | 0 | 1.76, 7.8 | met |
 
-Every row that met has every net routed and no DRC violation. The last runs ran two or three at a time on a machine of 8 cores and 24 GB, each detailed routing with 4 threads, started so that the sum of their expected peaks stayed below about 20 GB. The peak of detailed routing was about 0.3 GB per thousand cells at 32% to 42% utilization, while `inu_stg` at 25%, with about 21,000 cells in synthesis, took over 14 GB, so the die area counts as well as the cells. `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out on the present RTL: `inu_csr` took 17 GB in detailed routing at 44% and may need more at 25%, as the larger die of `inu_stg` did, so it must have the machine to itself. `inu_stg`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` did not fit in the memory and time left beside the runs above, and their runs were not finished (Known issues). A first run of `inu_stg` on the RTL with one settings select, before its pins left the left edge, stopped in clock-tree synthesis, where the port buffers found no room between the small macros (DPL-0036). `inu_snr_front` reached detailed routing twice, and both runs were stopped there for memory, beside `inu_snr_mean` (at 9.8 GB in its first pass) and beside `inu_stg`, whose detailed routing took 12 GB at 25% utilization. Its global routing is all it has, and these two runs are not counted as attempts, because neither layout was finished.
+Every row that met has every net routed and no DRC violation. The last runs ran two or three at a time on a machine of 8 cores and 24 GB, each detailed routing with 4 threads, started so that the sum of their expected peaks stayed below about 20 GB. The peak of detailed routing was about 0.3 GB per thousand cells at 32% to 42% utilization, while `inu_stg` at 25%, with about 21,000 cells in synthesis, took over 14 GB, so the die area counts as well as the cells. `inu_stg`, `inu_csr`, `inu_snr_front` and `inu_tnr_back` have not been laid out on the present RTL: `inu_csr` took 17 GB in detailed routing at 44% and may need more at 25%, as the larger die of `inu_stg` did, so it must have the machine to itself. `inu_stg`, `inu_snr_front` and `inu_tnr_back` did not fit in the memory and time left beside the runs above, and their runs were not finished (Known issues). A first run of `inu_stg` on the RTL with one settings select, before its pins left the left edge, stopped in clock-tree synthesis, where the port buffers found no room between the small macros (DPL-0036). `inu_snr_front` reached detailed routing twice, and both runs were stopped there for memory, beside `inu_snr_mean` (at 9.8 GB in its first pass) and beside `inu_stg`, whose detailed routing took 12 GB at 25% utilization. Its global routing is all it has, and these two runs are not counted as attempts, because neither layout was finished.
 
 ## Release
 
-Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition and have no known hang, on the final RTL. On the present RTL `inu_rx`, `inu_mem`, `inu_mrg`, `inu_stat`, `inu_snr_range`, `inu_snr_mean` and `inu_tnr_front` meet every layout criterion, and `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` have not been laid out. The hang of a cut short frame whose next start of frame is discarded is fixed: every start of frame that `inu_rx` discards now ends the short frame it cuts (`enable_clear_cut_short`, `cut_no_context` and the other cases of the test plan row pass). So are the two faults of the short FIFO that the design review found in that change (design review, Review of the frame end, the shared select and the partitions, V1 and V2), and no known issue names a corruption or a hang.
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition and have no known hang, on the final RTL. On the present RTL `inu_rx`, `inu_mem`, `inu_mrg`, `inu_stat`, `inu_snr_range`, `inu_snr_mean`, `inu_tnr_front` and `inu_tnr_ctrl` meet every layout criterion, and `inu_stg`, `inu_csr`, `inu_snr_front` and `inu_tnr_back` have not been laid out. The hang of a cut short frame whose next start of frame is discarded is fixed: every start of frame that `inu_rx` discards now ends the short frame it cuts (`enable_clear_cut_short`, `cut_no_context` and the other cases of the test plan row pass). So are the two faults of the short FIFO that the design review found in that change (design review, Review of the frame end, the shared select and the partitions, V1 and V2), and no known issue names a corruption or a hang.
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
