@@ -198,23 +198,24 @@ def learn(case, rundir):
 # A short beat is dropped only when the short FIFO holds MAX_WIDTH - 2 beats, because its last two
 # entries are kept for starts of frame. The FIFO holds at most the short beats taken in less the
 # output beats that popped it, and a padded beat pops nothing, so that difference must reach
-# MAX_WIDTH - 2 at the first drop of each line. With a backlog given, the output side holds at most that many beats between the FIFO
-# and the port, and the FIFO at most MAX_WIDTH, which bounds the drop from above.
+# MAX_WIDTH - 2 at the first drop of each line. With a backlog given, the output side holds at
+# most that many beats between the FIFO and the port, and the FIFO at most MAX_WIDTH, which
+# bounds the drop from above.
 SOF_KEPT_ENTRIES = 2
 def short_beat_cycles(rundir):
     rows = read_log(os.path.join(rundir, "in.txt"), 4)
     return [int(cycle) for cycle, dest, _, _ in rows if dest == "1"]
 
 
-def popped_cycles(b, events, drops, rundir):
+def popped_cycles(outputs, drops, rundir):
     """Cycles of the output beats that took an entry from the short FIFO. The join pads a short
-    line that lost its tail, and every line of a frame that lost the rest, without a pop."""
+    line that lost its tail, and every line of a frame that lost the rest, without a pop. The
+    outputs are the model's frames with the learned drops, which match the observed ones."""
     observed = output_frames(read_log(os.path.join(rundir, "out.txt"), 4))
-    model = run_model(b, events, drops)
     cycles = []
-    for j, beats in enumerate(observed):
-        lost = drops.get((SHORT, model.outputs[j].tag), set()) if j < len(model.outputs) else set()
-        half = model.outputs[j].data.shape[1] // 2 if j < len(model.outputs) else 1
+    for of, beats in zip(outputs, observed):
+        lost = drops.get((SHORT, of.tag), set())
+        half = of.data.shape[1] // 2
         for k, (cycle, _, _, _) in enumerate(beats):
             line, beat = divmod(k, half)
             if not any(line == n and beat >= first > 0 or first == 0 and line >= n
@@ -223,10 +224,10 @@ def popped_cycles(b, events, drops, rundir):
     return cycles
 
 
-def check_bounds(case, b, events, drops, rundir, found):
+def check_bounds(case, b, events, drops, rundir, found, outputs):
     spec = case["overflow"]
     cycles = short_beat_cycles(rundir)
-    out_cycles = popped_cycles(b, events, drops, rundir)
+    out_cycles = popped_cycles(outputs, drops, rundir)
     reports = []
     ordinal = 0
     position = {}
@@ -299,7 +300,7 @@ def main():
         absent = [d for d in case["overflow"].get("includes", []) if d not in have]
         if absent:
             raise Failure("the drops %s do not include %s" % (have, absent))
-        reports = check_bounds(case, b, events, drops, args.rundir, found)
+        reports = check_bounds(case, b, events, drops, args.rundir, found, model.outputs)
     except Failure as e:
         print("overflow: %s" % e)
         return 1
