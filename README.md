@@ -109,7 +109,7 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 ### Layout
 
-Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The minimum port delay is 32 ps, the fastest clock-to-output delay of the library's flip-flops at the BC corner, and hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
+Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The two sides of a unit boundary share the minimum delay: an output must hold its data for 16 ps past the clock (output minimum -16 ps) and an input counts on exactly that (input minimum 16 ps), half the fastest clock-to-output delay of the library's flip-flops at the BC corner, so hold across the boundary is signed off by the units on both sides. Hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
 
 Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and `inu_csr` 25% with a placement density of 0.40 for its dense selects. `inu_mrg` repairs hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left edge to the macros. `syn/config.mk` gives the reason for each.
 
@@ -117,7 +117,7 @@ Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25%
 
 `syn/report.py` gives a unit or partition met only when every net is routed, the router reports no DRC violation, setup, hold, recovery and removal have no negative slack at WC and BC, and the reset reaches recovery and removal checks at both corners. A missing or failed step, log, report line or path report, an untimed cell or a corner without a timed path fails the report instead of passing it, and `syn/test_report.py` runs each of these cases in `make test`.
 
-Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps). Attempts count afresh, two per unit or partition, on each change of the RTL that the unit's netlist sees, and on each change of its utilization, placement density or hold margin. The column RTL says whether the run was on the present RTL. Rows marked "before the report checks" were read by `syn/report.py` before it required the recovery and removal sections, and their recovery and removal figures were read from the same `6_sta` reports.
+Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps). Attempts count afresh, two per unit or partition, on each change of the RTL that the unit's netlist sees, and on each change of its utilization, placement density or hold margin, and on each change of the constraints. Every row below ran with the earlier minimum delay of 32 ps on both inputs and outputs, which left hold across a unit boundary to neither side, so no row stands for the present constraints until it is run again. The column RTL says whether the run was on the present RTL. Rows marked "before the report checks" were read by `syn/report.py` before it required the recovery and removal sections, and their recovery and removal figures were read from the same `6_sta` reports.
 
 | Unit or partition | Attempt | RTL | Cells | Utilization | Setup WC / BC | Hold WC / BC | Recovery WC / removal BC | Nets unrouted | DRC | Hours, peak GB | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
