@@ -136,7 +136,7 @@ Input stream
 
 Every beat holds two horizontally adjacent pixels of one exposure. Lines are even in width and start on an even column, so each beat holds one green pixel and one red or blue pixel. ``s_axis_tready_o`` is high in every cycle outside reset, and a beat with ``s_axis_tvalid_i`` high is taken in that cycle. Beats of the two exposures may interleave in any way, and each exposure is tracked on its own.
 
-The long exposure must lead. Long line n+S must start before short line n starts, where S is the committed ``STAGGER`` of the frame (0 to ``MAX_STAGGER``), and ``STAGGER`` + 2 must be less than ``HEIGHT``. At a short start of frame the long frame in progress must have received between S and S + 2 lines. A ring line is read only once the whole long line and all its write responses are in, so that a line found bad is absent as a whole. At stagger 0, long line n should therefore end before short line n starts. A long line that arrives later than that is tolerated as long as the short FIFO can hold the short beats that wait for it (``MAX_WIDTH`` beats less the output backlog).
+The long exposure must lead. Long line n+S must start before short line n starts, where S is the committed ``STAGGER`` of the frame (0 to ``MAX_STAGGER``), and ``STAGGER`` + 2 must be less than ``HEIGHT``. At a short start of frame the long frame in progress must have received between S and S + 2 lines (a line counts once its ``TLAST`` beat, or its beat ``WIDTH``/2 if that comes first, has been taken). A ring line is read only once the whole long line and all its write responses are in, so that a line found bad is absent as a whole. At stagger 0, long line n should therefore end before short line n starts. A long line that arrives later than that is tolerated as long as the short FIFO can hold the short beats that wait for it (``MAX_WIDTH`` beats less the output backlog).
 
 No horizontal blanking is needed. Long starts of frame must be at least 1,300 cycles apart (see Configuration and shadowing). The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
 
@@ -147,14 +147,14 @@ Output stream
 
 Exactly one output pixel leaves for every pixel of every accepted short line, in raster order, and every output line has ``WIDTH`` pixels. Start of frame marks the first beat of a frame. End of frame marks the last beat of the frame's last line, which is line ``HEIGHT`` - 1 or, for a frame cut short, the last accepted line. With the spatial filter on, the frame leaves two lines after its input. With it off, the last beat of each line is held until the block knows whether the line ends the frame (the next short line or start of frame has arrived, or the line is line ``HEIGHT`` - 1).
 
-The frame error bit is set on the end-of-frame beat when any error class of the frame was recorded by the first cycle in which that beat is offered, and it holds while the beat waits for ``m_axis_tready_i``, like the rest of the beat. Every error except a reference write error is certain to be recorded by then. A reference write error can reach the writing frame after its end of frame has left, and then shows only in the counters, the interrupt status and the next frames (see Errors).
+The frame error bit is set on the end-of-frame beat when any error class of the frame was recorded by the first cycle in which that beat is offered, and it holds while the beat waits for ``m_axis_tready_i``, like the rest of the beat. Every error is certain to be recorded by then except a reference write error, an error in input that follows the frame's last line (a line past ``HEIGHT``, or beats past ``WIDTH``/2 in line ``HEIGHT`` - 1) and an error response on a ring burst that the frame never uses (read data that are dropped, or the write of a line that is never read). A reference write error can reach the writing frame after its end of frame has left, and then shows only in the counters, the interrupt status and the next frames (see Errors).
 
 Configuration and shadowing
 ---------------------------
 
-Firmware writes the pending set and then sets ``CTRL.APPLY``. At the next long-exposure start of frame that the block accepts, the pending set is copied into the committed set and ``APPLY`` clears. At every accepted long start of frame the committed set (after that copy) is also copied into one of three frame contexts, and the frame carries the index of its context through the whole pipeline. Every unit takes its settings from the context of the frame it is working on, so a unit that starts a frame late still sees that frame's settings.
+Firmware writes the pending set and then sets ``CTRL.APPLY``. At the next start of frame that takes a context (a long one, or a short one without a partner), the pending set is copied into the committed set and ``APPLY`` clears. Every start of frame that takes one of the three frame contexts loads it from the committed set (after that copy), and the frame carries the index of its context through the whole pipeline. Every unit takes its settings from the context of the frame it is working on, so a unit that starts a frame late still sees that frame's settings.
 
-A long frame pairs with one short frame only, so a short start of frame that arrives while the long frame in progress already has its partner finds none. A short start of frame that finds no long partner takes a new context, copied from the committed set after any pending ``APPLY`` has been taken. The one exception follows a dropped long start of frame beat (see Overflow under Errors).
+A long frame pairs with one short frame only, so a short start of frame that arrives while the long frame in progress already has its partner finds none. A short frame with a partner uses its partner's context, and one without takes a new context. The one exception follows a dropped long start of frame beat (see Overflow under Errors).
 
 A context is freed when the frame's end of frame has been taken at the output and all its reference writes have received their write responses. A long frame that is released without a short partner frees its context at once. A start of frame that finds no free context drops its frame (see Errors).
 
@@ -166,11 +166,11 @@ Here S is the frame's stagger, L the period of one long and one short line, R th
 
 At that minimum period of 1,300 cycles and 1 µs, a frame may see output stalls of at most T = 1,200 - (S + 2)·L cycles in all, for example 450 cycles for 64 x 8 frames at stagger 3 with 150-cycle lines. In general the budget needs P >= ((S + 2)·L + T + 1,400) / 2 at 1 µs, so a frame whose (S + 2)·L is above 1,200 cycles, which lines shorter than 100 cycles allow, needs a period above the minimum even without stalls. When the stalls keep frame f's end of frame at the output past the long start of frame of frame f + 3, that start of frame finds every context held and the long frame f + 3 is discarded. Its short start of frame then either finds a context freed in the meantime, and the frame is joined with the long exposure absent, or is discarded as well. Each start of frame that is refused counts once in ``ERR_CNT[3]`` (``MISSING``).
 
-``CTRL.ENABLE`` is looked at only at a start of frame. A start of frame that arrives while it is clear ends the frame in progress of its exposure, as any start of frame does, and is then discarded with the rest of its frame. A short frame that it cuts is joined and sent without waiting for a later start of frame, and a long frame that it cuts is released with ``MISSING`` if it has no short partner yet. Clearing ``ENABLE`` never cuts a frame whose start of frame was taken: its beats are still taken to the end of the frame, and it is joined, filtered and sent, writes every reference row and frees its context as usual. A long frame whose short start of frame arrives while ``ENABLE`` is clear has no partner and is released at S + 3 lines with ``MISSING``. The first frame that takes a context after ``ENABLE`` is set bypasses the temporal filter (see the datapath note).
+``CTRL.ENABLE`` is looked at only at a start of frame. A start of frame that arrives while it is clear ends the frame in progress of its exposure, as any start of frame does, and is then discarded with the rest of its frame. A short frame that it cuts is joined and sent without waiting for a later start of frame, and a long frame that it cuts is released with ``MISSING`` if it has no short partner yet. Clearing ``ENABLE`` never cuts a frame whose start of frame was taken: its beats are still taken to the end of the frame, and it is joined, filtered and sent, writes every reference row and frees its context as usual. A long frame whose short start of frame arrives while ``ENABLE`` is clear has no partner and is released at S + 3 lines with ``MISSING``. The first frame to reach the temporal filter after ``ENABLE`` is set bypasses it (see the datapath note).
 
 Registers marked shadowed in the map belong to the pending set. Reads of them return the pending value. Registers not shadowed take effect at once.
 
-A write to a pending register in the same cycle as a commit lands in the pending set after the copy and takes part in the next commit. A write of ``APPLY`` in the cycle of a commit leaves ``APPLY`` set for the next start of frame.
+A write to a pending register in the same cycle as a commit lands in the pending set after the copy and takes part in the next commit. A write of ``APPLY`` in the cycle of a commit leaves ``APPLY`` set for the next commit.
 
 Register map
 ------------
@@ -252,14 +252,14 @@ Addresses are byte offsets. Unlisted addresses return ``PSLVERR`` with read data
      - no
    * - 0x040
      - ``RING_BASE_LO``
-     - ring base address bits 31:8
+     - ring base address bits 31:8, written only while ``STATUS.CTX_BUSY`` is 0
      - 31:8
      - 0
      - RW
      - no
    * - 0x044
      - ``RING_BASE_HI``
-     - ring base address bits 39:32
+     - ring base address bits 39:32, written only while ``STATUS.CTX_BUSY`` is 0
      - 7:0
      - 0
      - RW
@@ -475,7 +475,7 @@ Statistics window
 
 ``HIST`` and ``ZONE_AVG`` read the published bank. A histogram read completes with one wait state, or with up to seven in the six cycles after a publish, while the published frame's last updates land. A zone average read divides the zone's sum by its count when it is read, and ``pready_o`` stays low for up to 48 cycles while it does. Before any bank is published both windows read 0. The statistics count only beats from a start of frame to its end of frame.
 
-A frame's statistics are published in the cycle its end of frame leaves the merge, together with its error flag in ``STATUS.STAT_ERR``, and ``IRQ_STATUS.STAT_READY`` is set. If ``CTRL.STAT_LOCK`` is set at that moment, the frame's statistics are discarded, the published bank stays as it is, ``IRQ_STATUS.STAT_OVERRUN`` is set and ``ERR_CNT[6]`` counts. An APB read takes the published bank as it stands at the end of its setup phase, so a read whose setup phase falls in the publish cycle returns the new bank, and one whose access phase does returns the bank published before.
+A frame's statistics are published in the cycle its end of frame leaves the merge, together with its error flag in ``STATUS.STAT_ERR``, and ``IRQ_STATUS.STAT_READY`` is set. If ``CTRL.STAT_LOCK`` is set at that moment, the frame's statistics are discarded instead. The published bank stays as it is, ``STAT_READY`` is not set, ``IRQ_STATUS.STAT_OVERRUN`` is set and ``ERR_CNT[6]`` counts. An APB read takes the published bank as it stands at the end of its setup phase, so a read whose setup phase falls in the publish cycle returns the new bank, and one whose access phase does returns the bank published before.
 
 Interrupts
 ----------
@@ -501,7 +501,7 @@ Each case below sets its error class on the frame named and counts that frame on
      - The long line is absent.
    * - Line with more than ``WIDTH``/2 beats
      - ``GEOM_L`` or ``GEOM_S``
-     - Beats past ``WIDTH``/2 are dropped. The line ends at beat ``WIDTH``/2.
+     - Beats past ``WIDTH``/2 are dropped, so the line that the block passes on ends at beat ``WIDTH``/2. At the input a line lasts until its ``TLAST`` or a start of frame, so after a line of ``WIDTH``/2 beats without ``TLAST`` the beats up to the next ``TLAST`` are beats past ``WIDTH``/2.
    * - Lines past ``HEIGHT``
      - ``GEOM_L`` or ``GEOM_S``
      - Dropped until the next start of frame of that exposure.
@@ -534,10 +534,10 @@ Each case below sets its error class on the frame named and counts that frame on
      - The long line is absent.
    * - ``SLVERR`` or ``DECERR`` on a ring read
      - ``RING_ERR``
-     - Every beat whose long pixels lie in a failed burst is joined with the long exposure absent.
+     - Every beat whose long pixels lie, even in part, in a failed burst is joined with the long exposure absent.
    * - ``SLVERR`` or ``DECERR`` on a reference read
      - ``REF_ERR``
-     - Every beat whose reference pixels lie in a failed burst passes the temporal filter unfiltered (output = input).
+     - Every beat whose reference pixels lie, even in part, in a failed burst passes the temporal filter unfiltered (output = input, see the datapath note).
    * - ``SLVERR`` or ``DECERR`` on a reference write
      - ``REF_ERR`` on the writing frame and, when it reads that buffer, the reading frame
      - The next frame that reads the buffer treats the rows with a failed write like a failed read. If the error is known when that frame starts, the frame bypasses the filter instead, as after any bad frame.
@@ -583,7 +583,7 @@ Requests that meet
    * - Ring slot read when every slot is in use
      - Read as usual. A full ring whose lines have all returned their write responses never stops the reader.
    * - Ring or reference read data that return after their frame has ended
-     - Dropped. They keep their read FIFO space until they return.
+     - Dropped. They keep their read FIFO space until they return. An error response on them records ``RING_ERR`` for a ring read and no class for a reference read.
    * - Prefetched reference read of a cut frame against the next frame's write of the same row
      - The order is free. The read data are dropped.
    * - Histogram bin hit on consecutive cycles
