@@ -103,8 +103,8 @@ The filter keeps two reference buffers, A and B. Each remembers the ``WIDTH``, `
 Frame decisions. For a frame with ``TNR_EN`` = 0 the output is the input, nothing is read or written, and both buffers count as unwritten. For a frame with ``TNR_EN`` = 1 the write buffer is the one that the last writing frame did not write (A after reset or after a frame with the filter off), and the read buffer is the other one. The frame is bypassed when any of these holds:
 
 - the read buffer is unwritten (first frame after ``TNR_EN`` is set),
-- the frame is the first to take a context after ``CTRL.ENABLE`` is set,
-- the frame before it was bad, as recorded when the frame's first beat reaches the filter,
+- the frame is the first to reach the filter after ``CTRL.ENABLE`` is set, or the frame before it at the filter was bad, as recorded when the frame's first beat reaches the filter,
+- a reference write of the read buffer has been answered with an error by the time the frame's bypass is decided,
 - the read buffer's stored ``WIDTH``, ``HEIGHT`` or base address differs from the frame's ``WIDTH``, ``HEIGHT`` and ``REF_BASE`` of that buffer.
 
 A bypassed frame outputs its input and writes the reference. After the frame, the write buffer holds the frame's settings.
@@ -119,7 +119,7 @@ Filtered pixels. Output pixel (x, y) reads the stored code ``cr`` at ``(cl(x + D
    α   = BLEND_LUT[i]
    y   = clamp(r + ((α · (x_in - r) + 128) >> 8), 0, 2^20 - 1)
 
-A beat whose two reference pixels lie, even in part, in a burst whose read failed, or in a row whose write failed, outputs its input unfiltered.
+A beat whose two reference pixels lie, even in part, in a burst whose read failed, or in a row whose write failed, outputs its input unfiltered. A row is read again for every output line that needs it, and a failed read leaves unfiltered only the beats that its data serve.
 
 Write-back and code. Every output pixel of the filter also carries ``c = C(y)`` with the frame's own compander set. With ``TNR_EN`` = 1 the code is written to the write buffer at (x, y). The spatial filter uses the same code.
 
