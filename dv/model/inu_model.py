@@ -21,8 +21,6 @@ class Context:
         self.err = 0
         self.late = 0  # classes that may be recorded after the end of frame left
         self.output = None
-        self.fresh = model.fresh  # first context after ENABLE was set
-        model.fresh = False
 
     def record(self, cls, late=False):
         bit = 1 << regs.ERR_BIT[cls]
@@ -66,6 +64,7 @@ class ShortFrame:
         self.ended = False
         self.dropped = False  # rest dropped by an overflow, so the lines it lacks record no class
         self.lost = {}  # line -> beats kept of a line that lost its tail to an overflow
+        self.fresh = False  # first frame to reach the temporal filter after ENABLE was set
 
 
 class Exposure:
@@ -124,7 +123,8 @@ class Model:
         self.pending = self.fields.reset()
         self.committed = self.fields.reset()
         self.enable = False
-        self.fresh = False  # ENABLE set since the last context was taken
+        self.fresh = True  # reset or a rise of ENABLE since the last frame reached the filter
+        self.claimed = False  # a frame waits for the next rise of ENABLE and takes its mark
         self.apply = False
         self.lock = False
         self.irq_status = 0
@@ -180,7 +180,8 @@ class Model:
         if addr == regs.ADDR["CTRL"]:
             enable = bool(data & regs.CTRL_ENABLE)
             if enable and not self.enable:
-                self.fresh = True
+                self.fresh = not self.claimed
+                self.claimed = False
             self.enable = enable
             self.apply = self.apply or bool(data & regs.CTRL_APPLY)
             self.lock = bool(data & regs.CTRL_LOCK)
@@ -482,6 +483,16 @@ class Model:
             ctx = Context(self, self.committed)
             ctx.record("MISSING")
         sf = ShortFrame(ctx, partner, tag)
+        # Short frames reach the temporal filter in the order of their starts of frame, and a long
+        # frame without one never does. The model has no timing, so a frame counts as reaching the
+        # filter at its short start of frame, unless the case says that an output stall holds its
+        # first beat back past the next rise of ENABLE. It then takes the mark of that rise.
+        if ("arrives_after_enable", 0, 0) in self.mem_faults.get(tag, []):
+            sf.fresh = True
+            self.claimed = True
+        else:
+            sf.fresh = self.fresh
+        self.fresh = False
         self.shorts.append(sf)
         ex.frame = sf
 
@@ -611,9 +622,9 @@ class Model:
         rb = 1 - wb
         rbuf = self.bufs[rb]
         prev_bad = self.prev_out is not None and self.prev_out.ctx.err != 0
-        bypass = (not rbuf.written or prev_bad or ctx.fresh or rbuf.width != width
+        bypass = (not rbuf.written or prev_bad or sf.fresh or rbuf.width != width
                   or rbuf.height != height or rbuf.base != cfg["ref_base"][rb])
-        if not rbuf.written or ctx.fresh:
+        if not rbuf.written or sf.fresh:
             self.hit(sf, "tnr_bypass_first")
         elif prev_bad:
             self.hit(sf, "tnr_bypass_bad")

@@ -338,11 +338,48 @@ def test_enable_mid_frame():
         line(im.LONG, False, 100)
     assert len(m.outputs) == 1 and m.err_cnt[missing] == 1
 
-    # the first context after ENABLE is set is marked for the bypass
+    # the first frame to reach the filter after ENABLE is set is marked for the bypass. A long
+    # frame released without a partner never reaches it and leaves the mark alone.
+    def frame_after_sof():
+        for y in range(1, 8):
+            line(im.SHORT, False, 25)
+            if y < 7:
+                line(im.LONG, False, 100)
+
     m.apb_write(regs.ADDR["CTRL"], 1)
+    for y in range(5):
+        line(im.LONG, y == 0, 100)
+    assert m.longs[-1].released and m.err_cnt[missing] == 2
+    marks = []
     line(im.LONG, True, 100)
-    line(im.LONG, True, 100)
-    assert [lf.ctx.fresh for lf in m.longs[-2:]] == [True, False]
+    line(im.LONG, False, 100)
+    line(im.SHORT, True, 25)
+    marks.append(m.shorts[-1].fresh)
+
+    # ENABLE cleared and set again after a frame's short start of frame marks the next frame
+    m.apb_write(regs.ADDR["CTRL"], 0)
+    m.apb_write(regs.ADDR["CTRL"], 1)
+    frame_after_sof()
+    for _ in range(2):
+        line(im.LONG, True, 100)
+        line(im.LONG, False, 100)
+        line(im.SHORT, True, 25)
+        marks.append(m.shorts[-1].fresh)
+        frame_after_sof()
+    assert len(m.outputs) == 4 and marks == [True, True, False]
+
+    # a frame that the case holds back past the next rise of ENABLE takes the mark of that rise
+    m.mem_faults[7] = [("arrives_after_enable", 0, 0)]
+    for tag in (7, 8):
+        if tag == 8:
+            m.apb_write(regs.ADDR["CTRL"], 0)
+            m.apb_write(regs.ADDR["CTRL"], 1)
+        send_line(m, im.LONG, True, 100, tag)
+        send_line(m, im.LONG, False, 100, tag)
+        send_line(m, im.SHORT, True, 25, tag)
+        marks.append(m.shorts[-1].fresh)
+        frame_after_sof()
+    assert len(m.outputs) == 6 and marks[3:] == [True, False]
 
 
 def test_disabled_start_of_frame():

@@ -158,7 +158,6 @@ package inu_pkg;
     logic [ColW-1:0] width;
     logic [RowW-1:0] height;
     logic tnr_en;
-    logic after_enable;  // first frame to take a context after ENABLE was set
     logic [15:0] comp_g;
     logic [23:0] comp_o;
     logic [14:0] comp_c0;
@@ -247,7 +246,6 @@ package inu_pkg;
         width: c.width,
         height: c.height,
         tnr_en: c.tnr_en,
-        after_enable: 1'b0,
         comp_g: c.comp_g,
         comp_o: c.comp_o,
         comp_c0: c.comp_c0,

@@ -285,30 +285,6 @@ module inu_csr
       .irq_o            (irq_o)
   );
 
-  // FIRST FRAME AFTER ENABLE
-  // The first context granted after ENABLE was set marks its frame, so the temporal filter
-  // bypasses it. A rise of ENABLE counts from the cycle it shows at the output, as a grant can.
-  logic enable_seen_q;
-  logic enable_pending_q;
-  logic enable_pending;
-  logic [CtxN-1:0] after_enable_q;
-
-  assign enable_pending = enable_pending_q || (enable_o && !enable_seen_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_seen_q <= 1'b0;
-      enable_pending_q <= 1'b0;
-      after_enable_q <= '0;
-    end else begin
-      enable_seen_q <= enable_o;
-      enable_pending_q <= enable_pending && !grant;
-      if (grant) begin
-        after_enable_q[ctx_alloc_idx_o] <= enable_pending;
-      end
-    end
-  end
-
   // SETTINGS OF EACH CONSUMER
   // The selects are registered here, so no path runs from a select input to a settings output.
   logic [CfgSelN-1:0][CtxW-1:0] sel_q;
@@ -325,12 +301,9 @@ module inu_csr
   assign stg_cfg_o   = geom_fields(ctx_cfg[sel_q[CfgSelStg]]);
   assign mrg_cfg_o   = mrg_fields(ctx_cfg[sel_q[CfgSelMrg]]);
   assign ghost_cfg_o = ghost_fields(ctx_cfg[sel_q[CfgSelGhost]]);
-  always_comb begin
-    tnr_cfg_o = tnr_fields(ctx_cfg[sel_q[CfgSelTnr]]);
-    tnr_cfg_o.after_enable = after_enable_q[sel_q[CfgSelTnr]];
-  end
-  assign snr_cfg_o  = snr_fields(ctx_cfg[sel_q[CfgSelSnr]]);
-  assign stat_cfg_o = stat_fields(ctx_cfg[sel_q[CfgSelStat]]);
+  assign tnr_cfg_o   = tnr_fields(ctx_cfg[sel_q[CfgSelTnr]]);
+  assign snr_cfg_o   = snr_fields(ctx_cfg[sel_q[CfgSelSnr]]);
+  assign stat_cfg_o  = stat_fields(ctx_cfg[sel_q[CfgSelStat]]);
 
   for (genvar k = 0; k < CfgSelN; k++) begin : g_sel_check
     `INU_ASSERT(sel_range, cfg_sel_i[k] < CtxW'(CtxN))

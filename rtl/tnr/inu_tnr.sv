@@ -12,6 +12,11 @@ module inu_tnr
     input  inu_tnr_cfg_t            cfg_i,
     input  inu_err_t     [CtxN-1:0] ctx_err_i,
 
+    // CTRL.ENABLE and the context grants of inu_csr
+    input logic            enable_i,
+    input logic            grant_i,
+    input logic [CtxW-1:0] grant_ctx_i,
+
     // Merged beats in, filtered beats with codes out
     input  logic          in_valid_i,
     input  inu_pix_beat_t in_i,
@@ -170,7 +175,6 @@ module inu_tnr
       .width_i       (cfg_i.width),
       .height_i      (cfg_i.height),
       .tnr_en_i      (cfg_i.tnr_en),
-      .after_enable_i(cfg_i.after_enable),
       .comp_g_i      (cfg_i.comp_g),
       .comp_o_i      (cfg_i.comp_o),
       .comp_c0_i     (cfg_i.comp_c0),
@@ -180,6 +184,9 @@ module inu_tnr
       .base_a_i      (cfg_i.ref_base_a),
       .base_b_i      (cfg_i.ref_base_b),
       .ctx_err_i     (ctx_err_i),
+      .enable_i      (enable_i),
+      .grant_i       (grant_i),
+      .grant_ctx_i   (grant_ctx_i),
       .head_valid_i  (head_valid),
       .head_sof_i    (head_sof),
       .head_eol_i    (head_eol),

@@ -10,7 +10,6 @@ module inu_tnr_ctrl
     input  logic        [      ColW-1:0] width_i,
     input  logic        [      RowW-1:0] height_i,
     input  logic                         tnr_en_i,
-    input  logic                         after_enable_i,
     input  logic        [          15:0] comp_g_i,
     input  logic        [          23:0] comp_o_i,
     input  logic        [          14:0] comp_c0_i,
@@ -20,6 +19,11 @@ module inu_tnr_ctrl
     input  logic        [BurstAddrW-1:0] base_a_i,
     input  logic        [BurstAddrW-1:0] base_b_i,
     input  inu_err_t    [      CtxN-1:0] ctx_err_i,
+
+    // CTRL.ENABLE and the context grants of inu_csr
+    input logic            enable_i,
+    input logic            grant_i,
+    input logic [CtxW-1:0] grant_ctx_i,
 
     // Head of the input FIFO and the offer to take it
     input  logic                       head_valid_i,
@@ -116,7 +120,6 @@ module inu_tnr_ctrl
   logic wbuf_q;
   logic lastw_q;  // buffer written by the last writing frame
   logic lastw_valid_q;
-  logic prev_bad_q;
   logic [13:0] w3_q;  // 3 * WIDTH
   logic [4:0] pref_q;
   logic [ColW-2:0] pairs;
@@ -165,16 +168,32 @@ module inu_tnr_ctrl
 
   // Bypass: unwritten read buffer, first frame after ENABLE, bad previous frame, other
   // geometry or base, or a write failure of the read buffer that is already known
+  logic prev_bad_q;
+  logic after_enable_q;
+
   always_comb begin
-    bypass = !rb_q[rbuf].written || after_enable_i || prev_bad_q ||
+    bypass = !rb_q[rbuf].written || after_enable_q || prev_bad_q ||
         (rb_q[rbuf].width != width_q) || (rb_q[rbuf].height != height_q) ||
         (rb_q[rbuf].base != (rbuf ? base_b_q : base_a_q)) ||
         (rb_q[rbuf].fail_cnt != '0) || rb_q[rbuf].fail_ovf;
   end
 
+  // FRAME ARRIVAL
+  // A frame reaches the filter when its first beat is at the head of the input FIFO. The bad
+  // frame before and the first frame after ENABLE are judged in that cycle, whatever state the
+  // frame control is in.
+  logic arrive;
+  logic arrived_q;
+
+  assign arrive = head_valid_i && head_sof_i && !arrived_q;
+
   // PREVIOUS FRAME ERRORS
-  // The context of the previous frame may be reused once its reference writes
-  // are done, so its error bits are collected here until then.
+  // A frame's classes stay in its context until inu_csr grants the context again, which can be
+  // long after its reference writes and its end of frame at the output (a line past HEIGHT), so
+  // they are read and collected here until that grant. The grant is registered for timing. The
+  // context reads zero in the cycle after its grant, so the record ending a cycle late is harmless.
+  logic grant_q;
+  logic [CtxW-1:0] grant_ctx_q;
   logic prev_valid_q;
   logic prev_live_q;
   logic [CtxW-1:0] prev_ctx_q;
@@ -188,11 +207,65 @@ module inu_tnr_ctrl
   assign prev_bad_now = prev_valid_q &&
       (prev_err_q || (prev_live_q && (ctx_err_i[prev_ctx_q] != '0)));
 
+  // FIRST FRAME AFTER ENABLE
+  // Reset and every rise of ENABLE arm one mark, which the next frame to reach the filter takes.
+  // A frame that takes a context but never reaches the filter leaves it armed.
+  logic enable_q;
+  logic enable_mark_q;
+  logic enable_mark;
+
+  assign enable_mark = enable_mark_q || (enable_i && !enable_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q <= 1'b0;
+      grant_q <= 1'b0;
+      grant_ctx_q <= '0;
+      enable_q <= 1'b0;
+      enable_mark_q <= 1'b1;
+      after_enable_q <= 1'b0;
+      prev_bad_q <= 1'b0;
+      prev_valid_q <= 1'b0;
+      prev_live_q <= 1'b0;
+      prev_ctx_q <= '0;
+      prev_err_q <= 1'b0;
+    end else begin
+      grant_q <= grant_i;
+      grant_ctx_q <= grant_ctx_i;
+      enable_q <= enable_i;
+      enable_mark_q <= enable_mark && !arrive;
+      if (take && head_sof_i) begin
+        arrived_q <= 1'b0;
+      end else if (arrive) begin
+        arrived_q <= 1'b1;
+      end
+
+      // Own error events count at once, whatever the delay of the context bits
+      if (prev_live_q && ((ctx_err_i[prev_ctx_q] != '0) || (err_fire && (err_ctx == prev_ctx_q))))
+      begin
+        prev_err_q <= 1'b1;
+      end
+      if (grant_q && (grant_ctx_q == prev_ctx_q)) begin
+        prev_live_q <= 1'b0;
+      end
+
+      // The arriving frame becomes the previous frame of the next one
+      if (arrive) begin
+        after_enable_q <= enable_mark;
+        prev_bad_q <= prev_bad_now;
+        prev_valid_q <= 1'b1;
+        prev_live_q <= 1'b1;
+        prev_ctx_q <= head_ctx_i;
+        prev_err_q <= 1'b0;
+      end
+    end
+  end
+
   // SETTINGS SELECT
   // The select moves on only once the blend pipeline and the reader are empty, because after a
   // frame's last beat only the pipeline reads settings (the writer keeps its own burst address).
   // A first beat is taken five cycles after it reaches the head of the input FIFO.
-  assign drained = !front_busy_i && !back_busy_i && rd_idle;
+  assign drained   = !front_busy_i && !back_busy_i && rd_idle;
   assign cfg_sel_o = cfg_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,29 +277,13 @@ module inu_tnr_ctrl
       wbuf_q <= 1'b0;
       lastw_q <= 1'b0;
       lastw_valid_q <= 1'b0;
-      prev_bad_q <= 1'b0;
       rd_start_q <= 1'b0;
-      prev_valid_q <= 1'b0;
-      prev_live_q <= 1'b0;
-      prev_ctx_q <= '0;
-      prev_err_q <= 1'b0;
     end else begin
       rd_start_q <= 1'b0;
-      // Own error events count at once, whatever the delay of the context bits
-      if (prev_live_q && ((ctx_err_i[prev_ctx_q] != '0) || (err_fire && (err_ctx == prev_ctx_q))))
-      begin
-        prev_err_q <= 1'b1;
-      end
-      if (prev_live_q && done_fire && (done_ctx == prev_ctx_q)) begin
-        prev_live_q <= 1'b0;
-      end
       unique case (state_q)
-        // The previous frame counts as bad by what is recorded when the
-        // first beat of this frame arrives
         F_IDLE: begin
           if (head_valid_i) begin
             ctx_q <= head_ctx_i;
-            prev_bad_q <= prev_bad_now;
             if (drained) begin
               cfg_sel_q <= head_ctx_i;
               state_q   <= F_SELECT;
@@ -261,10 +318,6 @@ module inu_tnr_ctrl
             lastw_valid_q <= 1'b0;
           end
           rd_start_q <= reading_q;
-          prev_valid_q <= 1'b1;
-          prev_live_q <= 1'b1;
-          prev_ctx_q <= ctx_q;
-          prev_err_q <= 1'b0;
           state_q <= F_RUN;
         end
         F_RUN: begin
@@ -553,6 +606,9 @@ module inu_tnr_ctrl
 
   `INU_ASSERT(reads_inside_read_buffer, rd_take |-> (rd_offset < rd_span))
 `endif
+  // A decision taken before the frame's arrival would read the marks of the frame before
+  `INU_ASSERT(bypass_decided_after_arrival, (state_q == F_SETUP2) |-> arrived_q)
+  `INU_ASSERT(running_context_not_granted, (state_q == F_RUN && grant_i) |-> (grant_ctx_i != ctx_q))
   `INU_ASSERT(read_write_buffers_differ, (state_q == F_RUN && reading_q) |-> (rbuf != wbuf_q))
   `INU_ASSERT(reads_only_written_buffer, (state_q == F_RUN && reading_q) |-> rb_q[rbuf].written)
   `INU_ASSERT(no_double_done, (done_set & done_pend_q) == '0)

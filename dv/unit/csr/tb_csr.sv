@@ -550,12 +550,11 @@ module tb_csr;
     return v;
   endfunction
 
-  function automatic inu_tnr_cfg_t want_tnr(input inu_cfg_t c, input logic mark);
+  function automatic inu_tnr_cfg_t want_tnr(input inu_cfg_t c);
     inu_tnr_cfg_t v;
     v.width = c.width;
     v.height = c.height;
     v.tnr_en = c.tnr_en;
-    v.after_enable = mark;
     v.comp_g = c.comp_g;
     v.comp_o = c.comp_o;
     v.comp_c0 = c.comp_c0;
@@ -597,13 +596,13 @@ module tb_csr;
     return v;
   endfunction
 
-  function automatic view_t want_view(input int unsigned k, input inu_cfg_t c, input logic mark);
+  function automatic view_t want_view(input int unsigned k, input inu_cfg_t c);
     case (k)
       CfgSelCond: return ViewW'(want_cond(c));
       CfgSelStg: return ViewW'(want_geom(c));
       CfgSelMrg: return ViewW'(want_mrg(c));
       CfgSelGhost: return ViewW'(want_ghost(c));
-      CfgSelTnr: return ViewW'(want_tnr(c, mark));
+      CfgSelTnr: return ViewW'(want_tnr(c));
       CfgSelSnr: return ViewW'(want_snr(c));
       CfgSelStat: return ViewW'(want_stat(c));
       default: return 'x;
@@ -636,17 +635,8 @@ module tb_csr;
     endcase
   endfunction
 
-  task automatic check_mark(input int unsigned c, input logic mark, input string what);
-    logic got;
-    got = tnr_cfg.after_enable;
-    if (got !== mark)
-      fail($sformatf(
-           "%s: inu_tnr after_enable of context %0d is %b, expected %b", what, c, got, mark));
-  endtask
-
   // Every consumer's struct against the context that its select names
-  task automatic check_views(input sel_t sel, input inu_cfg_t sets[CtxN],
-                             input logic [CtxN-1:0] marks, input string what);
+  task automatic check_views(input sel_t sel, input inu_cfg_t sets[CtxN], input string what);
     for (int k = 0; k < CfgSelN; k++) begin
       int unsigned c;
       view_t got;
@@ -654,9 +644,8 @@ module tb_csr;
       int bit_at;
       string name;
       c = int'(sel[k]);
-      if (k == CfgSelTnr) check_mark(c, marks[c], what);
-      got  = got_view(k);
-      want = want_view(k, sets[c], marks[c]);
+      got = got_view(k);
+      want = want_view(k, sets[c]);
       if (got !== want) begin
         bit_at = 0;
         while (got[bit_at] === want[bit_at]) bit_at++;
@@ -673,28 +662,22 @@ module tb_csr;
   endfunction
 
   // SETTINGS MONITOR
-  // The contexts are rebuilt from the APB writes, the grants, the holds and the rise of ENABLE
-  // as the interface note states them, and every struct is compared in every cycle with the
+  // The contexts are rebuilt from the APB writes, the grants and the holds as the interface note
+  // states them, and every struct is compared in every cycle with the
   // context that its select named in the cycle before.
   logic sel_random = 1'b1;
   words_t monitor_words;
   inu_cfg_t monitor_pending;
   inu_cfg_t monitor_committed;
   inu_cfg_t monitor_ctx[CtxN];
-  logic [CtxN-1:0] monitor_mark;
   logic [CtxN-1:0][HoldN-1:0] monitor_hold;
   logic monitor_apply;
-  logic monitor_enable;
-  logic monitor_rise;  // ENABLE set and no context granted since
   sel_t monitor_sel;
   logic monitor_ready = 1'b0;
   view_t monitor_last[CfgSelN];
-  logic monitor_last_mark;
   int unsigned monitor_cycles = 0;
   int unsigned monitor_changes[CfgSelN];
-  int unsigned monitor_mark_changes = 0;
   int unsigned monitor_grants = 0;
-  int unsigned monitor_marked = 0;
 
   initial for (int k = 0; k < CfgSelN; k++) monitor_changes[k] = 0;
 
@@ -711,12 +694,9 @@ module tb_csr;
     monitor_pending   = cfg_of(monitor_words);
     monitor_committed = monitor_pending;
     for (int c = 0; c < CtxN; c++) monitor_ctx[c] = monitor_pending;
-    monitor_mark = '0;
-    monitor_hold = '0;
+    monitor_hold  = '0;
     monitor_apply = 1'b0;
-    monitor_enable = 1'b0;
-    monitor_rise = 1'b0;
-    monitor_sel = '0;
+    monitor_sel   = '0;
   endtask
 
   // One rising edge, from the ports of the cycle before it
@@ -729,15 +709,12 @@ module tb_csr;
     view_t want;
 
     // structs of this cycle
-    check_views(monitor_sel, monitor_ctx, monitor_mark, "settings monitor");
+    check_views(monitor_sel, monitor_ctx, "settings monitor");
     for (int k = 0; k < CfgSelN; k++) begin
-      want = want_view(k, monitor_ctx[monitor_sel[k]], monitor_mark[monitor_sel[k]]);
+      want = want_view(k, monitor_ctx[monitor_sel[k]]);
       if (monitor_cycles > 0 && want !== monitor_last[k]) monitor_changes[k]++;
       monitor_last[k] = want;
     end
-    if (monitor_cycles > 0 && monitor_mark[monitor_sel[CfgSelTnr]] !== monitor_last_mark)
-      monitor_mark_changes++;
-    monitor_last_mark = monitor_mark[monitor_sel[CfgSelTnr]];
     monitor_cycles++;
 
     // grant port
@@ -755,10 +732,7 @@ module tb_csr;
       if (monitor_apply) monitor_committed = monitor_pending;
       monitor_apply = 1'b0;
       monitor_ctx[idx] = monitor_committed;
-      monitor_mark[idx] = monitor_rise;
-      monitor_rise = 1'b0;
       monitor_grants++;
-      if (monitor_mark[idx]) monitor_marked++;
     end
 
     // holds
@@ -776,8 +750,6 @@ module tb_csr;
       bm = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
       if (a == INU_REG_CTRL && pstrb[0]) begin
         if ((pwdata & INU_CTRL_APPLY_MASK) != 0) monitor_apply = 1'b1;
-        if ((pwdata & INU_CTRL_ENABLE_MASK) != 0 && !monitor_enable) monitor_rise = 1'b1;
-        monitor_enable = (pwdata & INU_CTRL_ENABLE_MASK) != 0;
       end else if (is_shadowed(a)) begin
         monitor_words[a>>2] = ((monitor_words[a>>2] & ~bm) | (pwdata & bm)) & rw_mask(a);
         monitor_pending = cfg_of(monitor_words);
@@ -796,10 +768,9 @@ module tb_csr;
     end
   end
 
-  // The monitor must have seen every struct change and the mark come and go.
+  // The monitor must have seen every struct change.
   task automatic check_monitor();
-    $display("tb_csr: settings monitor %0d cycles, %0d grants, %0d marked, %0d mark changes",
-             monitor_cycles, monitor_grants, monitor_marked, monitor_mark_changes);
+    $display("tb_csr: settings monitor %0d cycles, %0d grants", monitor_cycles, monitor_grants);
     for (int k = 0; k < CfgSelN; k++) begin
       string name;
       name = consumer_name(k);
@@ -808,8 +779,6 @@ module tb_csr;
             "settings monitor saw %s settings change in %0d cycles only", name, monitor_changes[k]
             ));
     end
-    check(monitor_mark_changes >= MinChanges, "settings monitor saw too few changes of the mark");
-    check(monitor_marked >= 20, "settings monitor saw too few marked grants");
   endtask
 
   // TESTS
@@ -1334,23 +1303,21 @@ module tb_csr;
 
   // Moves every select at once and checks the structs in the cycle of the move, where they
   // must still show the old contexts, and in the cycle after it.
-  task automatic move_selects(input sel_t sel, input inu_cfg_t sets[CtxN],
-                              input logic [CtxN-1:0] marks, input string what);
+  task automatic move_selects(input sel_t sel, input inu_cfg_t sets[CtxN], input string what);
     sel_t old;
     @(negedge clk);
     old = cfg_sel;
     cfg_sel = sel;
-    check_views(old, sets, marks, {what, ", select not yet registered"});
+    check_views(old, sets, {what, ", select not yet registered"});
     @(negedge clk);
-    check_views(sel, sets, marks, what);
+    check_views(sel, sets, what);
   endtask
 
   // Every consumer on every context, and the consumers spread over the three contexts
-  task automatic sweep_selects(input inu_cfg_t sets[CtxN], input logic [CtxN-1:0] marks,
-                               input string what);
+  task automatic sweep_selects(input inu_cfg_t sets[CtxN], input string what);
     for (int step = 0; step < CtxN; step++) begin
       for (int first = 0; first < CtxN; first++) begin
-        move_selects(spread(first, step), sets, marks, $sformatf(
+        move_selects(spread(first, step), sets, $sformatf(
                      "%s, selects %0d + %0d k", what, first, step));
       end
     end
@@ -1359,13 +1326,11 @@ module tb_csr;
   task automatic test_consumer_views();
     inu_cfg_t sets[CtxN];
     inu_cfg_t committed;
-    logic [CtxN-1:0] marks;
     logic [31:0] knee_new;
     int idx;
     do_reset(2);
     sel_random = 1'b0;
     model_reset();
-    marks = '0;
 
     // three frames, each with its own settings
     wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
@@ -1374,8 +1339,7 @@ module tb_csr;
       wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
       idx = int'(ctx_alloc_idx);
       pulse_alloc();
-      sets[idx]  = expected_cfg();
-      marks[idx] = (n == 0);
+      sets[idx] = expected_cfg();
     end
     committed = expected_cfg();
     check(!ctx_alloc_ok, "three frames hold the three contexts");
@@ -1383,18 +1347,18 @@ module tb_csr;
       for (int c = 0; c < CtxN; c++) begin
         int unsigned next;
         next = (c + 1) % CtxN;
-        check(want_view(k, sets[c], marks[c]) != want_view(k, sets[next], marks[next]), $sformatf(
+        check(want_view(k, sets[c]) != want_view(k, sets[next]), $sformatf(
               "%s settings differ between contexts", consumer_name(k)));
       end
     end
-    sweep_selects(sets, marks, "three contexts");
+    sweep_selects(sets, "three contexts");
 
     // APPLY while every context is held, and a start of frame refused for want of a context
     random_pending();
     wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
     pulse_alloc();
     repeat (3) @(negedge clk);
-    check_views(cfg_sel, sets, marks, "APPLY while every context is held");
+    check_views(cfg_sel, sets, "APPLY while every context is held");
     expect_rd(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK,
               "APPLY waits for a free context");
 
@@ -1402,24 +1366,22 @@ module tb_csr;
     // that still name it
     pulse_rel(HoldOut, 1);
     pulse_rel(HoldRef, 1);
-    check_views(cfg_sel, sets, marks, "context free, contents kept");
+    check_views(cfg_sel, sets, "context free, contents kept");
     idx = int'(ctx_alloc_idx);
     check(ctx_alloc_ok && idx == 1, "context 1 is the free one");
     pulse_alloc();
-    committed  = expected_cfg();
-    sets[idx]  = committed;
-    marks[idx] = 1'b0;
-    check_views(cfg_sel, sets, marks, "context taken again with APPLY, selects unchanged");
-    sweep_selects(sets, marks, "after APPLY");
+    committed = expected_cfg();
+    sets[idx] = committed;
+    check_views(cfg_sel, sets, "context taken again with APPLY, selects unchanged");
+    sweep_selects(sets, "after APPLY");
 
     // without APPLY a start of frame takes the committed set, not the pending writes since
     random_pending();
     pulse_drop(2);
     idx = int'(ctx_alloc_idx);
     pulse_alloc();
-    sets[idx]  = committed;
-    marks[idx] = 1'b0;
-    sweep_selects(sets, marks, "start of frame without APPLY");
+    sets[idx] = committed;
+    sweep_selects(sets, "start of frame without APPLY");
 
     // APPLY and a pending write in the cycle of the start of frame
     wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
@@ -1431,8 +1393,7 @@ module tb_csr;
     wr(12'(INU_REG_KNEE), knee_new);
     model[INU_REG_KNEE>>2] = knee_new;
     sets[idx] = committed;
-    marks[idx] = 1'b0;
-    sweep_selects(sets, marks, "commit with a write of the same cycle");
+    sweep_selects(sets, "commit with a write of the same cycle");
 
     // a select that moves to a context in the cycle of its grant
     wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
@@ -1443,117 +1404,47 @@ module tb_csr;
     ctx_alloc = 1'b1;
     cfg_sel   = spread(idx, 0);
     @(negedge clk);
-    ctx_alloc  = 1'b0;
-    sets[idx]  = committed;
-    marks[idx] = 1'b0;
-    check_views(cfg_sel, sets, marks, "select and grant in one cycle");
-    sweep_selects(sets, marks, "select and grant in one cycle");
+    ctx_alloc = 1'b0;
+    sets[idx] = committed;
+    check_views(cfg_sel, sets, "select and grant in one cycle");
+    sweep_selects(sets, "select and grant in one cycle");
 
     for (int c = 0; c < CtxN; c++) pulse_drop(c);
     sel_random = 1'b1;
   endtask
 
-  // The inu_tnr select named on each context in turn
-  task automatic check_marks(input logic [CtxN-1:0] marks, input string what);
-    for (int c = 0; c < CtxN; c++) begin
-      @(negedge clk);
-      cfg_sel[CfgSelTnr] = CtxW'(c);
-      @(negedge clk);
-      check_mark(c, marks[c], what);
-    end
-  endtask
-
-  task automatic grant_marked(input logic mark, inout logic [CtxN-1:0] marks,
-                              inout logic [CtxN-1:0] busy);
-    int idx;
-    check(ctx_alloc_ok, "a context is free for the mark test");
-    idx = int'(ctx_alloc_idx);
-    pulse_alloc();
-    marks[idx] = mark;
-    busy[idx]  = 1'b1;
-  endtask
-
-  // Ends the frame of a busy context whose mark is as given
-  task automatic end_frame(input logic mark, input logic [CtxN-1:0] marks,
-                           inout logic [CtxN-1:0] busy);
-    for (int c = 0; c < CtxN; c++) begin
-      if (busy[c] && marks[c] == mark) begin
-        pulse_drop(c);
-        busy[c] = 1'b0;
-        return;
-      end
-    end
-    fail("no busy context to end in the mark test");
-  endtask
-
-  task automatic test_after_enable();
-    logic [CtxN-1:0] marks;
-    logic [CtxN-1:0] busy;
+  // ENABLE reaches the temporal filter on its own wire, which marks the first frame to arrive
+  // there. A rise of ENABLE therefore leaves every context's settings as they were committed,
+  // whichever frame takes a context after it: before the rise, in the grant after it, and in a
+  // grant after a refused one.
+  task automatic test_enable_rise();
+    inu_cfg_t sets[CtxN];
     int idx;
     do_reset(2);
     sel_random = 1'b0;
-    cfg_sel = '0;
-    marks = '0;
-    busy = '0;
-
-    // before any ENABLE, then the first and second frame after it
-    grant_marked(1'b0, marks, busy);
+    model_reset();
     wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
-    grant_marked(1'b1, marks, busy);
-    grant_marked(1'b0, marks, busy);
-    check_marks(marks, "first start of frame after ENABLE");
+    for (int n = 0; n < CtxN; n++) begin
+      random_pending();
+      if (n > 0) wr(12'(INU_REG_CTRL), 32'h0);
+      wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
+      idx = int'(ctx_alloc_idx);
+      pulse_alloc();
+      sets[idx] = expected_cfg();
+    end
+    sweep_selects(sets, "grants after rises of ENABLE");
 
-    // a context taken again loses its mark
-    end_frame(1'b1, marks, busy);
-    grant_marked(1'b0, marks, busy);
-    check_marks(marks, "marked context taken again");
-
-    // ENABLE cleared and set twice before the next start of frame, then written 1 again
-    wr(12'(INU_REG_CTRL), 32'h0);
-    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
-    wr(12'(INU_REG_CTRL), 32'h0);
-    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
-    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
-    end_frame(1'b0, marks, busy);
-    grant_marked(1'b1, marks, busy);
-    check_marks(marks, "ENABLE set twice, one mark");
-
-    // a rise while every context is held marks the first start of frame that gets one
     wr(12'(INU_REG_CTRL), 32'h0);
     wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
     check(!ctx_alloc_ok, "every context held");
     pulse_alloc();
-    check_marks(marks, "start of frame refused");
-    end_frame(1'b0, marks, busy);
-    grant_marked(1'b1, marks, busy);
-    check_marks(marks, "first start of frame with a free context");
-
-    // ENABLE set by the write in the cycle of a start of frame, which still sees it clear, so
-    // the mark goes to the next one
-    wr(12'(INU_REG_CTRL), 32'h0);
-    end_frame(1'b1, marks, busy);
+    pulse_drop(1);
     idx = int'(ctx_alloc_idx);
-    side_alloc = 1'b1;
-    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
-    marks[idx] = 1'b0;
-    busy[idx]  = 1'b1;
-    end_frame(1'b1, marks, busy);
-    grant_marked(1'b1, marks, busy);
-    check_marks(marks, "ENABLE written in the cycle of a start of frame");
+    pulse_alloc();
+    sets[idx] = expected_cfg();
+    sweep_selects(sets, "grant after a refused one");
 
-    // a reset drops a mark that waits for its start of frame
-    wr(12'(INU_REG_CTRL), 32'h0);
-    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
-    do_reset(2);
-    marks = '0;
-    busy  = '0;
-    check_marks(marks, "marks after reset");
-    grant_marked(1'b0, marks, busy);
-    wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
-    grant_marked(1'b1, marks, busy);
-    check_marks(marks, "first start of frame after reset and ENABLE");
-
-    for (int c = 0; c < CtxN; c++) if (busy[c]) pulse_drop(c);
+    for (int c = 0; c < CtxN; c++) pulse_drop(c);
     sel_random = 1'b1;
   endtask
 
@@ -1632,7 +1523,7 @@ module tb_csr;
     test_back_to_back();
     test_reset_mid_read();
     test_consumer_views();
-    test_after_enable();
+    test_enable_rise();
     test_settings_random(4000);
     check_monitor();
     $display("TEST PASSED");

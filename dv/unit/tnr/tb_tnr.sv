@@ -30,6 +30,9 @@ module tb_tnr;
   logic [CtxW-1:0] cfg_sel_q;
   inu_tnr_cfg_t tnr_cfg;
   inu_err_t [CtxN-1:0] ctx_err;
+  logic enable;
+  logic grant;
+  logic [CtxW-1:0] grant_ctx;
   logic in_valid;
   inu_pix_beat_t in_beat;
   logic in_ready;
@@ -60,6 +63,9 @@ module tb_tnr;
       .cfg_sel_o     (cfg_sel),
       .cfg_i         (tnr_cfg),
       .ctx_err_i     (ctx_err),
+      .enable_i      (enable),
+      .grant_i       (grant),
+      .grant_ctx_i   (grant_ctx),
       .in_valid_i    (in_valid),
       .in_i          (in_beat),
       .in_ready_o    (in_ready),
@@ -124,6 +130,7 @@ module tb_tnr;
   int f_wait[MaxFrames];
   int f_rows[MaxFrames];
   int f_abort[MaxFrames];
+  int f_en[MaxFrames];
   int f_exp_first[MaxFrames + 1];
   // Section settings, taken before the frame that opens a section
   bit f_section[MaxFrames];
@@ -224,7 +231,7 @@ module tb_tnr;
             f_bad[fi],
             f_wait[fi]
         );
-        rc = $fscanf(fd, "%d %d", f_rows[fi], f_abort[fi]);
+        rc = $fscanf(fd, "%d %d %d", f_rows[fi], f_abort[fi], f_en[fi]);
         for (int i = 0; i < 16; i++) begin
           rc = $fscanf(fd, "%d", f_lut[fi][i]);
         end
@@ -316,12 +323,35 @@ module tb_tnr;
     return c;
   endfunction
 
+  // Grant of context c as inu_csr gives it: the context reads zero in the cycle after the grant
+  // and records classes from the cycle after that
+  task automatic grant_context(input int c);
+    in_valid  <= 1'b0;
+    grant     <= 1'b1;
+    grant_ctx <= CtxW'(c);
+    @(posedge clk_i);
+    grant      <= 1'b0;
+    ctx_err[c] <= '0;
+    @(posedge clk_i);
+  endtask
+
+  task automatic toggle_enable();
+    in_valid <= 1'b0;
+    enable   <= 1'b0;
+    repeat (3) @(posedge clk_i);
+    enable <= 1'b1;
+    repeat (3) @(posedge clk_i);
+  endtask
+
   // INPUT DRIVER
   initial begin
-    in_valid = 1'b0;
-    in_beat  = '0;
-    ctx_cfg  = '0;
-    ctx_err  = '0;
+    in_valid  = 1'b0;
+    in_beat   = '0;
+    ctx_cfg   = '0;
+    ctx_err   = '0;
+    enable    = 1'b1;
+    grant     = 1'b0;
+    grant_ctx = '0;
     if (!$value$plusargs("rlat=%d", rlat_max)) rlat_max = 450;
     if (!$value$plusargs("blat=%d", blat_max)) blat_max = 450;
     if (!$value$plusargs("outp=%d", out_pct)) out_pct = 70;
@@ -376,9 +406,31 @@ module tb_tnr;
           @(posedge clk_i);
         end
       end
+      // The frame before leaves in full where a late class or a grant of its context follows
+      if (f_wait[f] == 2 || (f > 0 && f_bad[f-1] == 2)) begin
+        while (!(frame_ref_done[f-1] && frame_out_done[f-1])) begin
+          in_valid <= 1'b0;
+          @(posedge clk_i);
+        end
+      end
+      grant_context(ctx);
       ctx_cfg[ctx] <= make_cfg(f);
-      ctx_err[ctx] <= (f_bad[f] != 0) ? (ErrN'(1) << ERR_GEOM_S) : '0;
+      ctx_err[ctx] <= (f_bad[f] == 1) ? (ErrN'(1) << ERR_GEOM_S) : '0;
       ctx_frame[ctx] = f;
+      @(posedge clk_i);
+      // A class that the frame before records after its reference writes and its output
+      if (f > 0 && f_bad[f-1] == 2) begin
+        ctx_err[(f-1)%CtxN] <= ctx_err[(f-1)%CtxN] | (ErrN'(1) << ERR_GEOM_S);
+        repeat (2) @(posedge clk_i);
+      end
+      if (f_en[f] == 1 || f_en[f] == 3) toggle_enable();
+      if (f_en[f] == 3) toggle_enable();
+      // A long frame that never reaches the filter takes the context of the frame before
+      if (f_wait[f] == 2) begin
+        grant_context((f - 1) % CtxN);
+        ctx_err[(f-1)%CtxN] <= ErrN'(1) << ERR_MISSING;
+        @(posedge clk_i);
+      end
       wb = f_w[f] / 2;
       if (debug != 0)
         $display(
@@ -404,6 +456,7 @@ module tb_tnr;
           rst_n <= 1'b1;
           break;
         end
+        if (f_en[f] == 2 && i == wb * f_rows[f] / 2) toggle_enable();
         while (($urandom % 100) >= in_pct) begin
           in_valid <= 1'b0;
           @(posedge clk_i);

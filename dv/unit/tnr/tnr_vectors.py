@@ -82,7 +82,7 @@ def scene(rng, kind, w, h, t, level, noise):
 # SCENARIO
 def frame(w, h, **kw):
     f = dict(w=w, h=h, tnr=1, dx=0, dy=0, a=4.0, b=64.0, cknee=2048, cslope=16,
-             slo=256, shi=384, baseA=0x1000, baseB=0x8000, bad=0, wait=0, rows=None, abort=0,
+             slo=256, shi=384, baseA=0x1000, baseB=0x8000, bad=0, wait=0, rows=None, abort=0, en=0,
              kind="static", level=20000, noise=60.0,
              lut=[64, 72, 80, 96, 112, 128, 144, 160, 176, 192, 208, 224, 240, 256, 256, 256])
     f.update(kw)
@@ -138,6 +138,26 @@ def scenario(name):
                 wcount += f["h"] * p
         rerr.append(reads[15] + 3 * 2 + 1)
         werr.append(writes[16] + 10 * 2 - 1)
+        return fr, rerr, werr
+    if name == "marks":
+        # bad 2: the class is recorded once the frame has left and written its reference.
+        # wait 2: the context of the frame before is granted again, with MISSING, to a frame that
+        # never reaches the filter. en 1: ENABLE cleared and set after the frame's grant, en 2: in
+        # the middle of the frame, en 3: twice after its grant.
+        fr = [frame(64, 8), frame(64, 8), frame(64, 8, bad=2),
+              frame(64, 8),                                   # bypass after the late class
+              frame(64, 8, kind="moving"),
+              frame(64, 8, wait=2),                           # filtered
+              frame(64, 8, bad=2),
+              frame(64, 8, wait=2),                           # bypass
+              frame(64, 8, en=1),                             # bypass
+              frame(64, 8, dx=2),
+              frame(64, 8, en=2, wait=1),                     # filtered
+              frame(64, 8),                                   # bypass
+              frame(64, 8, en=3),                             # bypass
+              frame(64, 8, dy=2),
+              frame(64, 8, en=1, wait=2),                     # bypass
+              frame(64, 8, kind="moving")]
         return fr, rerr, werr
     if name == "r1":
         # Small frames, DY = +64 and 0, write responses that lag
@@ -218,6 +238,8 @@ SUITE = [
     ("cut", dict()),
     ("cut", dict(outp=30)),
     ("knee", dict(outp=60, inp=80)),
+    ("marks", dict()),
+    ("marks", dict(outp=30, inp=60)),
 ]
 
 
@@ -232,6 +254,7 @@ def run(sections, seed):
         bufs = [None, None]
         lastw = None
         prev_bad = False
+        armed = True  # the reset before the section arms the first frame after ENABLE
         rerr = [n + rcount for n in rerr]
         werr = [n + wcount for n in werr]
         rerr_all += rerr
@@ -245,8 +268,12 @@ def run(sections, seed):
         for fl, f in enumerate(frames):
             fi += 1
             nxt = frames[fl + 1] if fl + 1 < len(frames) else None
-            stim_f, expect_f, state = run_frame(rng, fi, f, nxt, bufs, lastw, prev_bad, rerr, werr,
-                                                rcount, wcount)
+            # The mark goes to the first frame to reach the filter after a rise of ENABLE
+            armed = armed or f["en"] in (1, 3)
+            fresh = armed
+            armed = f["en"] == 2 or bool(f["abort"])
+            stim_f, expect_f, state = run_frame(rng, fi, f, nxt, fresh, bufs, lastw, prev_bad, rerr,
+                                                werr, rcount, wcount)
             bufs, lastw, prev_bad, rcount, wcount, frame_exact = state
             exact = exact and frame_exact
             stim += stim_f
@@ -256,7 +283,7 @@ def run(sections, seed):
     return head + stim, ["T %d %d %d" % (rcount, wcount, int(exact))] + expect
 
 
-def run_frame(rng, fi, f, nxt, bufs, lastw, prev_bad, rerr, werr, rcount, wcount):
+def run_frame(rng, fi, f, nxt, fresh, bufs, lastw, prev_bad, rerr, werr, rcount, wcount):
     exact = True
     stim, expect = [], []
     w, h = f["w"], f["h"]
@@ -282,7 +309,7 @@ def run_frame(rng, fi, f, nxt, bufs, lastw, prev_bad, rerr, werr, rcount, wcount
         rb = 1 - wb
         st = bufs[rb]
         rbase = f["baseB"] if rb else f["baseA"]
-        bypass = (st is None or prev_bad or st["w"] != w or st["h"] != h or st["base"] != rbase
+        bypass = (st is None or fresh or prev_bad or st["w"] != w or st["h"] != h or st["base"] != rbase
                   or (st["fail"] and st["known"]))
         failed_bursts = set()
         nb = read_bursts(w, f["dx"])
@@ -333,10 +360,10 @@ def run_frame(rng, fi, f, nxt, bufs, lastw, prev_bad, rerr, werr, rcount, wcount
     if rows != h:
         exact = False
 
-    stim.append("F %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s" % (
+    stim.append("F %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s" % (
         fi, w, h, f["tnr"], f["dx"], f["dy"], cs[0], cs[1], cs[2], cs[3], f["cknee"],
         f["cslope"], f["slo"], f["shi"], f["baseA"], f["baseB"], f["bad"], f["wait"], rows,
-        f["abort"], " ".join(str(v) for v in f["lut"])))
+        f["abort"], f["en"], " ".join(str(v) for v in f["lut"])))
     expect.append("F %d %d" % (fi, int(f_ref_err)))
     for y in range(rows):
         for xb in range(w // 2):
