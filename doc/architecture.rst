@@ -316,6 +316,13 @@ Reference buffers
 
 ``inu_tnr`` keeps a record of each reference buffer: the settings it was written with, the number of rows whose write responses have returned, and its failed rows. A frame with ``TNR_EN`` set decides at its start at the temporal filter whether it bypasses and which buffer it writes. The record of that buffer, and with it the count of answered rows, starts again at that moment, before any read of the following frame can look at it. The frame's reference reads start only then, once the bypass is known, so no read has to be cancelled because the frame before turned out bad. A read of row r is issued only when the count has passed r or the writing frame's last write response has returned.
 
+Two bypass conditions are judged in the cycle that the frame's first beat reaches the head of the unit's input FIFO, whatever the frame control is doing then:
+
+- The frame before was bad. Its classes stay in its context until ``inu_csr`` grants that context again, and a class can arrive long after the frame's reference writes are answered and its end of frame has left (``GEOM_S`` of a line past ``HEIGHT`` while the output is stalled). ``inu_tnr`` therefore sees every grant and collects the classes of the frame before until its context is granted again.
+- The frame is the first to arrive after ``ENABLE`` was set. ``inu_tnr`` takes ``ENABLE`` from ``inu_csr`` and keeps one mark, armed by reset and by every rise and taken by the next frame to arrive. A frame that holds a context but never reaches the filter (a long frame released without a partner) leaves the mark for the next one.
+
+Both results are held from that cycle to the frame's decision, and the assertion ``bypass_decided_after_arrival`` requires the decision to come after the arrival. A frame control that decides earlier must judge again at the arrival.
+
 Storage budget
 --------------
 

@@ -94,7 +94,7 @@ Function
      - met
    * - The filter bypasses the first frame after enable and the frame after a bad frame.
      - Datapath: Temporal filter
-     - ``tnr_bypass``, ``width_change``, ``reset_mid_tnr``, ``unit/tnr``, ``unit/csr`` (the first context granted after ``ENABLE`` rises carries the mark, a context taken again loses it, and a reset clears a mark that waits), cover points ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``.
+     - ``tnr_bypass``, ``width_change``, ``reset_mid_tnr``, ``unit/tnr`` (section ``marks``: a class of the frame before recorded after its reference writes and its output, the context of the frame before granted again to a frame that never reaches the filter, and ``ENABLE`` cleared and set after a frame's grant, in the middle of a frame and twice), ``unit/csr`` (a rise of ``ENABLE`` leaves every context's settings as committed), cover points ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``.
      -
      - met
    * - 5x5 same-colour spatial filter with range weights from the noise model.
