@@ -311,7 +311,7 @@ class Builder:
                 self.mem_faults_before_short(f, fr)
             if take_short and "stall" in fr and fr["stall"].get("line", 0) == n:
                 self.cmds.append(("T", int(fr["stall"]["cycles"])))
-            if take_short and "eof_stall" in fr and n == len(short_lines[f]) - 1:
+            if take_short and "eof_stall" in fr and n == fr["eof_stall"].get("line", len(short_lines[f]) - 1):
                 stall = fr["eof_stall"]
                 self.cmds.append(("H", int(stall["cycles"]), int(bool(stall.get("need_werr", 0)))))
             if take_short and n > 0:
