@@ -94,7 +94,7 @@ Function
      - met
    * - The filter bypasses the first frame after enable and the frame after a bad frame.
      - Datapath: Temporal filter
-     - ``tnr_bypass``, ``width_change``, ``reset_mid_tnr``, ``unit/tnr`` (section ``marks``: a class of the frame before recorded after its reference writes and its output, the context of the frame before granted again to a frame that never reaches the filter, and ``ENABLE`` cleared and set after a frame's grant, in the middle of a frame and twice), ``unit/csr`` (a rise of ``ENABLE`` leaves every context's settings as committed), cover points ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``.
+     - ``tnr_bypass``, ``width_change``, ``reset_mid_tnr``, ``tnr_bad_after_wresp`` (the bad frame's error class recorded after its reference writes were answered), ``tnr_first_after_enable_missing`` (a long frame released without a partner after ``ENABLE`` is set leaves the bypass to the next frame), ``unit/tnr`` (section ``marks``: a class of the frame before recorded after its reference writes and its output, the context of the frame before granted again to a frame that never reaches the filter, and ``ENABLE`` cleared and set after a frame's grant, in the middle of a frame and twice), ``unit/csr`` (a rise of ``ENABLE`` leaves every context's settings as committed), cover points ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``.
      -
      - met
    * - 5x5 same-colour spatial filter with range weights from the noise model.
@@ -421,7 +421,7 @@ Each fault of the design review names the run that must cover it.
      - ``apply_between_sof``.
      - met at the top. The ``inu_rx`` unit test does not run the sequence
    * - U7. The context hold budget has no margin at the 1,300-cycle minimum period.
-     - ``ctx_stall_limit``, ``ctx_stall_past``.
+     - ``ctx_stall_limit``, ``ctx_stall_past``, ``min_period_tnr`` (frames with the temporal filter on at a period inside the budget, none refused).
      - met
    * - U8. A consumer takes the first beat before the select register of ``inu_csr`` names its context.
      - ``regs_b2b`` and the select assertions of each consumer.
