@@ -74,7 +74,7 @@ Every pixel link after the join is valid/ready, carries one beat, and has regist
      - one event a cycle, applied before a beat of the same cycle. A long-frame event comes only with a long start of frame or with no long beat, and ``lng_abort`` only with a line's first beat, so ``inu_stg`` answers the long ready without them.
    * - ingress short frame end to ``inu_stg``
      - ``sht_end``, one bit from a register
-     - no ready. It comes in place of the beat of a short start of frame that ``inu_rx`` discards, never with a short beat, and ``inu_stg`` keeps it until the short FIFO has room.
+     - no ready. It comes in place of the beat of a short start of frame that ``inu_rx`` discards, or in the cycle after the last beat of a short line ``HEIGHT`` - 1 that ended short, never with a short beat, and ``inu_stg`` keeps it until the short FIFO has room.
    * - join to conditioning
      - ``inu_pair_beat_t``
      - valid/ready
@@ -286,7 +286,7 @@ Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flop
 Ingress and pairing
 -------------------
 
-``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines and has no partner yet (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. The context request of a short start of frame does not wait for the ready of the long beat in the same cycle. When that beat is the refused first beat of the long frame that the short frame would pair with, the short frame goes out absent with that lost frame's context instead of a new one. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent. A short start of frame that ``inu_rx`` discards (``ENABLE`` clear or no free context) still ends the short frame in progress, and ``inu_rx`` raises ``sht_end`` in its place once for each short frame it took, because the join would otherwise wait for a later start of frame.
+``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines and has no partner yet (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. The context request of a short start of frame does not wait for the ready of the long beat in the same cycle. When that beat is the refused first beat of the long frame that the short frame would pair with, the short frame goes out absent with that lost frame's context instead of a new one. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent. A short start of frame that ``inu_rx`` discards (``ENABLE`` clear or no free context) still ends the short frame in progress, and ``inu_rx`` raises ``sht_end`` in its place once for each short frame it took, because the join would otherwise wait for a later start of frame. For the same reason ``inu_rx`` raises ``sht_end`` when short line ``HEIGHT`` - 1 ends without its beat ``WIDTH``/2 having been taken by ``inu_stg`` (``TLAST`` before that beat, or the line's tail dropped for overflow), one cycle after the line's last beat went out, and the join then pads the line and ends the frame. A short start of frame taken in that cycle ends the frame itself, so no end is raised. A full line ``HEIGHT`` - 1 raises none, because the join ends the frame at its last beat. A frame whose rest was dropped (a line's first beat refused) still ends at the next short start of frame.
 
 Stagger ring
 ------------

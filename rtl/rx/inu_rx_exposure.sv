@@ -33,6 +33,7 @@ module inu_rx_exposure
     output logic                height_o,      // the frame reached HEIGHT lines with this beat
     output logic                mute_o,        // the rest of the frame was dropped for overflow
     output logic                lost_o,        // the start-of-frame beat was refused
+    output logic                tail_lost_o,   // line HEIGHT - 1 ended without its last beat
     output inu_err_t            err_cur_o,     // classes for ctx_o
     output inu_err_t            err_new_o,     // classes for start_ctx_i
 
@@ -57,6 +58,8 @@ module inu_rx_exposure
   logic frame_mute_q, frame_mute_d;
   logic abort_pend_q, abort_pend_d;
   logic abort_q, abort_d;
+  logic last_end_q, last_end_d;  // line HEIGHT - 1 ended with the beat in out_q
+  logic last_full_q, last_full_d;  // and that beat is beat WIDTH/2
   logic out_valid_q, out_valid_d;
   inu_raw_beat_t out_q, out_d;
   inu_geom_cfg_t geom_q, geom_d;
@@ -113,6 +116,8 @@ module inu_rx_exposure
     line_mute_d = line_mute_now;
     frame_mute_d = frame_mute_now;
     abort_pend_d = 1'b0;
+    last_end_d = 1'b0;
+    last_full_d = 1'b0;
     out_valid_d = 1'b0;
     out_d = '0;
     out_d.pix[0] = RawW'(beat_pix_i[0][IN_BITS-1:0]);
@@ -191,7 +196,9 @@ module inu_rx_exposure
         if (full || beat_last_i) begin
           line_end_o = 1'b1;
           line_cnt_d = line_cnt_q + 1'b1;
-          height_o   = (line_cnt_d == height);
+          height_o = (line_cnt_d == height);
+          last_end_d = height_o && !frame_mute_now;
+          last_full_d = full && out_valid_d;
         end
         in_line_d  = !beat_last_i;
         past_eol_d = full && !beat_last_i;
@@ -220,6 +227,8 @@ module inu_rx_exposure
       frame_mute_q <= 1'b0;
       abort_pend_q <= 1'b0;
       abort_q      <= 1'b0;
+      last_end_q   <= 1'b0;
+      last_full_q  <= 1'b0;
       out_valid_q  <= 1'b0;
       out_q        <= '0;
     end else begin
@@ -234,6 +243,8 @@ module inu_rx_exposure
       frame_mute_q <= frame_mute_d;
       abort_pend_q <= abort_pend_d;
       abort_q      <= abort_d;
+      last_end_q   <= last_end_d;
+      last_full_q  <= last_full_d;
       out_valid_q  <= out_valid_d;
       out_q        <= out_d;
     end
@@ -248,6 +259,12 @@ module inu_rx_exposure
   assign lines_next_o = line_cnt_d;
   assign mute_o = drop_first;
   assign lost_o = lost;
+
+  // LAST LINE ENDED SHORT
+  // Decided once inu_stg has answered the line's last beat, because a refused beat WIDTH/2
+  // leaves the line short as well. A frame whose rest was dropped is not flagged: it ends at
+  // the next start of frame, as a frame cut short does.
+  assign tail_lost_o = last_end_q && !frame_mute_now && !(last_full_q && !drop);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

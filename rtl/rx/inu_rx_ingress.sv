@@ -127,6 +127,7 @@ module inu_rx_ingress
   inu_err_t lng_err_new;
 
   logic [CtxW-1:0] sht_ctx;
+  logic sht_tail_lost;
   inu_err_t sht_err_cur;
   inu_err_t sht_err_new;
 
@@ -137,6 +138,8 @@ module inu_rx_ingress
 
   assign alloc_geom = '{width: alloc_cfg_i.width, height: alloc_cfg_i.height};
 
+  // A long line HEIGHT - 1 that ends short is absent, which the close event already covers.
+  /* verilator lint_off PINCONNECTEMPTY */
   inu_rx_exposure #(
       .MAX_WIDTH(MAX_WIDTH),
       .IN_BITS  (IN_BITS),
@@ -164,9 +167,11 @@ module inu_rx_ingress
       .height_o    (lng_height),
       .mute_o      (lng_mute),
       .lost_o      (lng_lost),
+      .tail_lost_o (),
       .err_cur_o   (lng_err_cur),
       .err_new_o   (lng_err_new)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Line counts, mute and abort of the short exposure are not needed: the join pads its lines.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -197,6 +202,7 @@ module inu_rx_ingress
       .height_o    (),
       .mute_o      (),
       .lost_o      (),
+      .tail_lost_o (sht_tail_lost),
       .err_cur_o   (sht_err_cur),
       .err_new_o   (sht_err_new)
   );
@@ -246,9 +252,11 @@ module inu_rx_ingress
 
     // A short start of frame that is discarded still ends the short frame in progress. The
     // end goes to inu_stg in the cycle its beat would have taken, so the join sees it after
-    // the last beat of that frame.
-    sht_end_d = sht_sof && !sht_start && sht_open_q;
-    sht_open_d = sht_sof ? sht_start : sht_open_q;
+    // the last beat of that frame. A short line HEIGHT - 1 that lacks its last beat ends its
+    // frame the same way, in the cycle after that beat, since the join pads a line only at the
+    // next marker. A short start of frame taken in that cycle ends the frame itself.
+    sht_end_d = sht_open_q && !sht_start && (sht_sof || sht_tail_lost);
+    sht_open_d = sht_sof ? sht_start : (sht_open_q && !sht_tail_lost);
 
     // Events of the tracked long frame. A close that follows an overflow drop or a cut can go
     // out at once. A close or release caused by this cycle's beat must follow that beat, so it
@@ -460,6 +468,7 @@ module inu_rx_ingress
               short_event |-> sht_valid_o && sht_o.sof && (sht_o.ctx == fev_o.ctx))
   `INU_ASSERT(short_sof_with_event, sht_valid_o && sht_o.sof |-> short_event)
   `INU_ASSERT(short_end_alone, sht_end_o |-> !sht_valid_o)
+  `INU_ASSERT(short_tail_of_open_frame, sht_tail_lost |-> sht_open_q)
   `INU_ASSERT(alloc_known, !$isunknown(ctx_alloc_o))
   `INU_ASSERT_KNOWN(fev_known, fev_o)
   `INU_ASSERT_KNOWN(err_known, err_o)

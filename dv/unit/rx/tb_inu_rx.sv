@@ -227,6 +227,8 @@ module tb_inu_rx;
   bit trk_closed;
   int trk_stagger;
   bit sht_open;  // a short frame was taken and no short start of frame followed
+  bit end_soon;  // a short last line raised a frame end that a start of frame next cycle takes back
+  bit next_cycle;  // the beat follows the previous beat in the next cycle
   // long frame whose start of frame was refused by the beat before
   bit lost_valid;
   int lost_fid;
@@ -266,6 +268,7 @@ module tb_inu_rx;
     trk_valid = 0;
     lost_valid = 0;
     sht_open = 0;
+    end_soon = 0;
     m_busy = 0;
   endfunction
 
@@ -275,8 +278,11 @@ module tb_inu_rx;
     bit early;
     bit emit;
     bit lost_prev;
+    bit end_prev;
     lost_prev  = lost_valid;
     lost_valid = 0;
+    end_prev   = end_soon && next_cycle;
+    end_soon   = 0;
     if (sof) begin
       // frame in progress is cut
       if (live[e]) begin
@@ -330,6 +336,14 @@ module tb_inu_rx;
       // says so on its own, in place of its beat.
       if (e == S) begin
         if (!live[S] && sht_open) exp_q[S].push_back("E END");
+        if (live[S] && end_prev) begin
+          for (int i = exp_q[S].size() - 1; i >= 0; i--) begin
+            if (exp_q[S][i] == "E END") begin
+              exp_q[S].delete(i);
+              break;
+            end
+          end
+        end
         sht_open = live[S];
       end
       if (!live[e]) return;
@@ -396,6 +410,12 @@ module tb_inu_rx;
     end
     if (full || last) begin
       lines[e]++;
+      // a short last line without its last beat ends the frame, unless the frame's rest is gone
+      if (e == S && lines[S] == height[S] && (early || line_mute[S]) && !frame_mute[S]) begin
+        exp_q[S].push_back("E END");
+        sht_open = 0;
+        end_soon = 1;
+      end
       if (e == L && trk_valid) begin
         if (lines[L] == height[L] && !trk_closed) begin
           exp_q[L].push_back($sformatf("E CLOSE f%0d", fid[L]));
@@ -411,6 +431,7 @@ module tb_inu_rx;
   // STIMULUS
   int tag_next = 1;
   bit refuse_next = 0;
+  int drive_cycle = -2;
 
   task automatic idle(input int n);
     if (n > 0) lost_valid = 0;
@@ -427,9 +448,11 @@ module tb_inu_rx;
     tag_next++;
     if (refuse_next) refuse[tag] = 1;
     refuse_next = 0;
+    next_cycle = (cycle == drive_cycle);
     model_beat(e, sof, last, tag);
     @(posedge clk_i);
     #1;
+    drive_cycle = cycle;
     s_tvalid = 1'b1;
     s_tdest = (e == S);
     s_tuser = sof;
@@ -494,6 +517,16 @@ module tb_inu_rx;
     end
   endtask
 
+  // A frame pair at stagger 2 whose short line HEIGHT - 1 has n beats
+  task automatic frame_short_last(input int n, input int refuse_at = 0);
+    int hb = m_width / 2;
+    for (int k = 0; k < 3; k++) line(L, hb, k == 0);
+    for (int k = 0; k < m_height; k++) begin
+      line(S, (k == m_height - 1) ? n : hb, k == 0, (k == m_height - 1) ? refuse_at : 0);
+      if (k + 3 < m_height) line(L, hb);
+    end
+  endtask
+
   int errors = 0;
 
   task automatic check(input string name);
@@ -552,11 +585,12 @@ module tb_inu_rx;
     end
   endtask
 
-  // A scenario about frame ends must expect one
-  task automatic expect_end(input string name);
-    bit found = 0;
-    foreach (exp_q[S][i]) if (exp_q[S][i] == "E END") found = 1;
-    if (!found) fail($sformatf("'%s' expects no frame end", name));
+  // A scenario about frame ends must expect as many as it says
+  task automatic expect_end(input string name, input int n = -1);
+    int found = 0;
+    foreach (exp_q[S][i]) if (exp_q[S][i] == "E END") found++;
+    if ((n < 0) ? (found == 0) : (found != n))
+      fail($sformatf("'%s' expects %0d frame ends", name, found));
   endtask
 
   // Contexts of frames that can see no more input go back, as after an output end of frame
@@ -767,6 +801,76 @@ module tb_inu_rx;
     line(S, 8);
     line(L, 4);
     check("lines past height");
+    free_contexts();
+
+    // a short last line ends its frame with no later start of frame, once
+    frame_short_last(3);
+    idle(4);
+    expect_end("short last line", 1);
+    check("short last line ends its frame");
+    enable = 1'b0;
+    frame_pair(3);
+    enable = 1'b1;
+    frame_pair(3);
+    expect_end("discarded start of frame after a frame ended by its short last line", 0);
+    check("discarded start of frame after a frame ended by its short last line");
+    free_contexts();
+    frame_short_last(1);
+    idle(4);
+    expect_end("one-beat last line", 1);
+    check("one-beat last line ends its frame");
+    free_contexts();
+    frame_short_last(8, 5);
+    idle(4);
+    expect_end("last line that lost its tail", 1);
+    check("last line that lost its tail ends its frame");
+    free_contexts();
+    frame_short_last(8, 8);
+    idle(4);
+    expect_end("last line whose last beat was refused", 1);
+    check("last line whose last beat was refused ends its frame");
+    free_contexts();
+    frame_short_last(8);
+    idle(4);
+    expect_end("full last line", 0);
+    check("full last line raises no frame end");
+    free_contexts();
+    // a refused first beat drops the frame's rest, which ends at the next start of frame
+    frame_short_last(1, 1);
+    idle(4);
+    expect_end("last line whose only beat was refused", 0);
+    frame_pair(3);
+    check("last line whose only beat was refused waits for the next start of frame");
+    free_contexts();
+    // the next short start of frame in the cycle after the short last line
+    for (int k = 0; k < 3; k++) line(L, 8, k == 0);
+    for (int k = 0; k < 7; k++) begin
+      line(S, 8, k == 0);
+      if (k + 3 < 8) line(L, 8);
+    end
+    for (int k = 0; k < 3; k++) line(L, 8, k == 0);
+    line(S, 3);
+    for (int k = 0; k < 8; k++) begin
+      line(S, 8, k == 0);
+      if (k + 3 < 8) line(L, 8);
+    end
+    expect_end("short last line, start of frame next cycle", 0);
+    check("short last line followed at once by a start of frame");
+    free_contexts();
+    for (int k = 0; k < 3; k++) line(L, 8, k == 0);
+    for (int k = 0; k < 7; k++) begin
+      line(S, 8, k == 0);
+      if (k + 3 < 8) line(L, 8);
+    end
+    for (int k = 0; k < 3; k++) line(L, 8, k == 0);
+    line(S, 3);
+    enable = 1'b0;
+    line(S, 8, 1);
+    enable = 1'b1;
+    idle(2);
+    frame_pair(3);
+    expect_end("short last line, discarded start of frame next cycle", 1);
+    check("short last line followed at once by a discarded start of frame");
     free_contexts();
 
     // frames cut short, then good frames
