@@ -95,6 +95,8 @@ Memory clients. Each of the four streams (ring write, ring read, reference write
 
 Errors. ``inu_rx``, ``inu_stg`` and ``inu_tnr`` each report ``inu_err_evt_t`` events (context and class bits). ``inu_csr`` keeps the error bits of every context, counts a class once per frame and raises the interrupt. It exports the bits of every context, and the top reads them for TUSER on the end-of-frame beat.
 
+An exposure of ``inu_rx`` follows its frame until the exposure's next start of frame, so a line past ``HEIGHT`` can arrive after the frame has left and its context has been granted to a later frame. ``inu_rx`` never charges such a class to that context. It keeps the classes it has delivered for each context's frame, hands them at the grant to the exposure that still follows the old frame (only one can, because the grant comes with a start of frame that moves the other exposure on), and reports each class of the old frame that is new to it, together with any class still waiting for it at the grant, as a count per class (``err_late``, at most three frames a class and cycle). ``inu_csr`` adds these counts to ``ERR_CNT`` and sets the class bits of ``IRQ_STATUS`` without recording them on any context. The classes that ``inu_rx`` raises (``GEOM_L``, ``GEOM_S``, ``OVERFLOW``, ``MISSING``) come from no other unit, so its own record of them is the frame's record.
+
 Contexts. ``inu_rx`` asks ``inu_csr`` for a context at each accepted long start of frame and at each short start of frame without a partner. The grant is in the same cycle. A context has two holds, the end of frame at the output and the completion of the frame's reference writes, and is free when both are released. ``inu_rx`` drops a context at once when it releases a long frame without a short partner.
 
 Settings distribution

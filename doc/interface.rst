@@ -480,7 +480,7 @@ A frame's statistics are published in the cycle its end of frame leaves the merg
 Interrupts
 ----------
 
-``IRQ_STATUS`` bits are set by their events and cleared by writing 1. A set event and a clear of the same bit in one cycle leave the bit set. ``irq_o`` is high while (``IRQ_STATUS`` and ``IRQ_ENABLE``) is not zero. ``FRAME_DONE`` is set when an end of frame is taken at the output. An error class bit is set when a frame first records that class, and ``MISSING`` is also set when a start of frame is dropped for want of a context.
+``IRQ_STATUS`` bits are set by their events and cleared by writing 1. A set event and a clear of the same bit in one cycle leave the bit set. ``irq_o`` is high while (``IRQ_STATUS`` and ``IRQ_ENABLE``) is not zero. ``FRAME_DONE`` is set when an end of frame is taken at the output. An error class bit is set when a frame first records that class, or first shows it after its context has gone to a later frame (see Requests that meet), and ``MISSING`` is also set when a start of frame is dropped for want of a context.
 
 Errors
 ------
@@ -612,6 +612,8 @@ Requests that meet
      - Refused when no other context is free, because a context is free from the cycle after its last hold is released. A start of frame is allocated in the cycle after its beat is taken, so one taken in the same cycle as the end-of-frame beat that releases a context's last hold finds that context free.
    * - Error event for a context in the cycle it is freed
      - Recorded. It counts in ``ERR_CNT`` and sets its ``IRQ_STATUS`` bit, but it is not on the frame's end-of-frame beat or in ``FRAME_STATUS``.
+   * - Error of a frame whose context has already been granted to a later frame (a line past ``HEIGHT`` that arrives after the frame has left, or a class raised in the cycle before that grant)
+     - Counted once for that frame. It counts in ``ERR_CNT`` and sets its ``IRQ_STATUS`` bit unless the frame had recorded the class before, and it is recorded on no frame, so the later frame's ``FRAME_STATUS`` and end-of-frame error bit never show it.
    * - One error class recorded by two frames in the same cycle
      - Counted twice, once for each frame.
    * - Reference write error against the end-of-frame beat of the writing frame

@@ -44,6 +44,7 @@ module inu_csr
     input  logic         [HoldN-1:0]           hold_rel_i,
     input  logic         [HoldN-1:0][CtxW-1:0] hold_rel_ctx_i,
     input  inu_err_evt_t [      2:0]           err_evt_i,
+    input  logic         [ ErrN-1:0][     1:0] err_late_i,       // frames without their context
     input  logic                               nocontext_i,
     output inu_err_t     [ CtxN-1:0]           ctx_err_o,
 
@@ -273,6 +274,7 @@ module inu_csr
       .ring_base_o      (ring_base_o),
       .ctx_busy_i       (ctx_busy),
       .err_rise_i       (err_rise),
+      .err_late_i       (err_late_i),
       .nocontext_i      (nocontext_i),
       .frame_done_i     (hold_rel_i[HoldOut]),
       .frame_err_i      (ctx_err_o[hold_rel_ctx_i[HoldOut]]),

@@ -19,6 +19,7 @@ module inu_csr_regs
     // events
     input  logic     [      CtxN-1:0]      ctx_busy_i,
     input  logic     [      ErrN-1:0][1:0] err_rise_i,
+    input  logic     [      ErrN-1:0][1:0] err_late_i,         // frames without their context
     input  logic                           nocontext_i,
     input  logic                           frame_done_i,
     input  inu_err_t                       frame_err_i,
@@ -170,7 +171,7 @@ module inu_csr_regs
     irq_set[IrqStatReady] = stat_publish_i;
     irq_set[IrqStatOverrun] = stat_overrun_i;
     for (int k = 0; k < ErrN; k++) begin
-      irq_set[IrqErrBase+k] = (err_rise_i[k] != '0);
+      irq_set[IrqErrBase+k] = (err_rise_i[k] != '0) || (err_late_i[k] != '0);
     end
     irq_set[IrqErrBase+ERR_MISSING] = irq_set[IrqErrBase+ERR_MISSING] || nocontext_i;
 
@@ -206,7 +207,7 @@ module inu_csr_regs
 
   always_comb begin
     for (int k = 0; k < ErrN; k++) begin
-      cnt_inc[k] = 3'(err_rise_i[k]);
+      cnt_inc[k] = 3'(err_rise_i[k]) + 3'(err_late_i[k]);
     end
     cnt_inc[ERR_MISSING] = cnt_inc[ERR_MISSING] + 3'(nocontext_i);
     cnt_inc[CntOverrun]  = 3'(stat_overrun_i);

@@ -46,8 +46,9 @@ module inu_rx
     output inu_lin_beat_t  lin_o,
     input  logic           lin_ready_i,
 
-    output inu_err_evt_t err_o,
-    output logic         nocontext_o
+    output inu_err_evt_t                 err_o,
+    output logic         [ErrN-1:0][1:0] err_late_o,
+    output logic                         nocontext_o
 );
 
   inu_rx_ingress #(
@@ -79,6 +80,7 @@ module inu_rx
       .sht_end_o      (sht_end_o),
       .fev_o          (fev_o),
       .err_o          (err_o),
+      .err_late_o     (err_late_o),
       .nocontext_o    (nocontext_o)
   );
 
@@ -105,6 +107,7 @@ module inu_rx
   `INU_ASSERT_KNOWN(stream_control_known, {s_tready_o, lng_valid_o, sht_valid_o, sht_end_o})
   `INU_ASSERT_KNOWN(pair_control_known, {pair_ready_o, lin_valid_o})
   `INU_ASSERT_KNOWN(context_control_known, {ctx_alloc_o, ctx_drop_o, nocontext_o})
+  `INU_ASSERT_KNOWN(late_count_known, err_late_o)
   `INU_ASSERT(long_beat_known, lng_valid_o |-> !$isunknown(lng_o))
   `INU_ASSERT(short_beat_known, sht_valid_o |-> !$isunknown(sht_o))
   `INU_ASSERT(linear_beat_known, lin_valid_o |-> !$isunknown(lin_o))

@@ -38,8 +38,9 @@ module inu_rx_ingress
     output logic          sht_end_o,
     output inu_fev_t      fev_o,
 
-    output inu_err_evt_t err_o,
-    output logic         nocontext_o
+    output inu_err_evt_t                 err_o,
+    output logic         [ErrN-1:0][1:0] err_late_o,  // frames counted per class, no context
+    output logic                         nocontext_o
 );
 
   `include "inu_assert.svh"
@@ -343,8 +344,8 @@ module inu_rx_ingress
   // context merge, which inu_csr records the same way, so nothing is lost and the store is
   // bounded. A context that is dropped is reported in the cycle of its drop, never after.
   // A context that inu_csr grants again has been freed by its old frame, whose output is
-  // complete, so bits still waiting for the old frame are discarded rather than charged to
-  // the new one.
+  // complete, so bits still waiting for the old frame are never charged to the new one. They
+  // are counted without a context below.
   logic grant;
   logic lng_own_q, lng_own_d;  // context of the long frame not yet granted to another frame
   logic sht_own_q, sht_own_d;
@@ -447,6 +448,80 @@ module inu_rx_ingress
 
   assign err_o = err_q;
 
+  // CLASSES OF A FRAME THAT LOST ITS CONTEXT
+  // An exposure follows its frame until its own next start of frame, which can come after the
+  // frame has left and its context has gone to a later frame. Such a frame's classes are
+  // counted without a context, once each, against those already delivered for it: sent_q while
+  // it held its context, then the record of the exposure that still follows it. Only one
+  // exposure can follow a frame past that grant, because the grant comes with a start of frame
+  // that moves the other exposure on.
+  inu_err_t [CtxN-1:0] sent_q;  // classes delivered for the frame that holds each context
+  inu_err_t [CtxN-1:0] sent_d;
+  inu_err_t lng_late_q, lng_late_d;  // classes counted for the long exposure's frame
+  inu_err_t sht_late_q, sht_late_d;
+  logic lng_lose;
+  logic sht_lose;
+  inu_err_t shed_bits;
+  inu_err_t shed_new;
+  inu_err_t lng_late_new;
+  inu_err_t sht_late_new;
+  logic [ErrN-1:0][1:0] late_q, late_d;
+
+  always_comb begin
+    lng_lose  = lng_own_q && !lng_own_now;
+    sht_lose  = sht_own_q && !sht_own_now;
+
+    // frame whose context is granted in this cycle
+    shed_bits = err_acc_q[ctx_alloc_idx_i];
+    if (lng_lose) begin
+      shed_bits = shed_bits | lng_err_cur;
+    end
+    if (sht_lose) begin
+      shed_bits = shed_bits | sht_err_cur;
+    end
+    shed_new = grant ? (shed_bits & ~sent_q[ctx_alloc_idx_i]) : '0;
+
+    // frames whose context was granted earlier
+    lng_late_new = lng_own_q ? '0 : (lng_err_cur & ~lng_late_q);
+    sht_late_new = sht_own_q ? '0 : (sht_err_cur & ~sht_late_q);
+    lng_late_d = lng_late_q | lng_late_new;
+    sht_late_d = sht_late_q | sht_late_new;
+    if (lng_lose) begin
+      lng_late_d = sent_q[ctx_alloc_idx_i] | shed_bits;
+    end
+    if (sht_lose) begin
+      sht_late_d = sent_q[ctx_alloc_idx_i] | shed_bits;
+    end
+
+    for (int k = 0; k < ErrN; k++) begin
+      late_d[k] = 2'(shed_new[k]) + 2'(lng_late_new[k]) + 2'(sht_late_new[k]);
+    end
+
+    sent_d = sent_q;
+    if (err_d.valid) begin
+      sent_d[err_d.ctx] = sent_q[err_d.ctx] | err_d.bits;
+    end
+    if (grant) begin
+      sent_d[ctx_alloc_idx_i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q     <= '0;
+      lng_late_q <= '0;
+      sht_late_q <= '0;
+      late_q     <= '0;
+    end else begin
+      sent_q     <= sent_d;
+      lng_late_q <= lng_late_d;
+      sht_late_q <= sht_late_d;
+      late_q     <= late_d;
+    end
+  end
+
+  assign err_late_o = late_q;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   tready_low_in_reset :
@@ -462,6 +537,9 @@ module inu_rx_ingress
   `INU_ASSERT(release_drops_context,
               (fev_o.kind == FEV_LNG_RELEASE) |-> ctx_drop_o && (ctx_drop_idx_o == fev_o.ctx))
   `INU_ASSERT(dropped_context_reported, ctx_drop_o |-> err_o.valid && (err_o.ctx == ctx_drop_idx_o))
+  // sent_q of a granted context belongs to the frame that gave it up
+  `INU_ASSERT(granted_context_not_reported,
+              !(grant && err_d.valid && (err_d.ctx == ctx_alloc_idx_i)))
   logic short_event;
   assign short_event = fev_o.kind inside {FEV_SHT_PAIR, FEV_SHT_ABSENT};
   `INU_ASSERT(short_event_with_sof,

@@ -97,6 +97,7 @@ module inu_top
   logic [HoldN-1:0] hold_rel;
   logic [HoldN-1:0][CtxW-1:0] hold_rel_ctx;
   inu_err_evt_t [2:0] err_evt;
+  logic [ErrN-1:0][1:0] err_late;
   logic nocontext;
   inu_alloc_cfg_t alloc_cfg;
   logic [CfgSelN-1:0][CtxW-1:0] cfg_sel;
@@ -200,6 +201,7 @@ module inu_top
       .lin_o          (lin_beat),
       .lin_ready_i    (lin_ready),
       .err_o          (err_evt[0]),
+      .err_late_o     (err_late),
       .nocontext_o    (nocontext)
   );
 
@@ -410,6 +412,7 @@ module inu_top
       .hold_rel_i       (hold_rel),
       .hold_rel_ctx_i   (hold_rel_ctx),
       .err_evt_i        (err_evt),
+      .err_late_i       (err_late),
       .nocontext_i      (nocontext),
       .ctx_err_o        (ctx_err),
       .stat_publish_i   (stat_publish),

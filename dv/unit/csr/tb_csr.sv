@@ -65,6 +65,7 @@ module tb_csr;
   logic [HoldN-1:0] hold_rel = '0;
   logic [HoldN-1:0][CtxW-1:0] hold_rel_ctx = '0;
   inu_err_evt_t [2:0] err_evt = '0;
+  logic [ErrN-1:0][1:0] err_late = '0;
   logic nocontext = 0;
   inu_err_t [CtxN-1:0] ctx_err;
   logic stat_publish = 0;
@@ -116,6 +117,7 @@ module tb_csr;
       .hold_rel_i       (hold_rel),
       .hold_rel_ctx_i   (hold_rel_ctx),
       .err_evt_i        (err_evt),
+      .err_late_i       (err_late),
       .nocontext_i      (nocontext),
       .ctx_err_o        (ctx_err),
       .stat_publish_i   (stat_publish),
@@ -1123,6 +1125,56 @@ module tb_csr;
     wr(12'(INU_REG_IRQ_ENABLE), 32'h0);
   endtask
 
+  // Frames counted without their context add to the counters and interrupt bits only
+  task automatic test_late_count();
+    do_reset(2);
+    pulse_alloc();  // context 0
+    pulse_alloc();  // context 1
+    pulse_alloc();  // context 2
+    pulse_evt(0, 0, 6'b000010);
+    @(negedge clk);
+    err_late[ERR_GEOM_S] = 2'd2;
+    err_late[ERR_GEOM_L] = 2'd1;
+    err_evt[0] = '{valid: 1'b1, ctx: 2'd0, bits: 6'b000001};
+    @(negedge clk);
+    err_late = '0;
+    err_evt = '0;
+    expect_rd(12'(INU_REG_ERR_CNT(1)), 3, "GEOM_S of one frame and two without a context");
+    expect_rd(12'(INU_REG_ERR_CNT(0)), 2, "GEOM_L of a frame and one without a context");
+    check(ctx_err[0] == 6'b000011 && ctx_err[1] == 0 && ctx_err[2] == 0,
+          "counts without a context leave the context bits alone");
+    expect_rd(12'(INU_REG_IRQ_STATUS), INU_IRQ_GEOM_L_MASK | INU_IRQ_GEOM_S_MASK,
+              "interrupt bits of the classes");
+    wr(12'(INU_REG_IRQ_STATUS), 32'hFFFF_FFFF);
+    @(negedge clk);
+    err_late[ERR_OVERFLOW] = 2'd1;
+    @(negedge clk);
+    err_late = '0;
+    expect_rd(12'(INU_REG_IRQ_STATUS), INU_IRQ_OVERFLOW_MASK, "interrupt bit of a count alone");
+    expect_rd(12'(INU_REG_ERR_CNT(2)), 1, "OVERFLOW without a context");
+    check(ctx_err[0] == 6'b000011 && ctx_err[1] == 0 && ctx_err[2] == 0,
+          "no context records OVERFLOW");
+    // the most that one cycle can add: three frames, three counts and a refused start of frame
+    @(negedge clk);
+    err_evt[0] = '{valid: 1'b1, ctx: 2'd0, bits: 6'b001000};
+    err_evt[1] = '{valid: 1'b1, ctx: 2'd1, bits: 6'b001000};
+    err_evt[2] = '{valid: 1'b1, ctx: 2'd2, bits: 6'b001000};
+    err_late[ERR_MISSING] = 2'd3;
+    nocontext = 1'b1;
+    @(negedge clk);
+    err_evt = '0;
+    err_late = '0;
+    nocontext = 1'b0;
+    expect_rd(12'(INU_REG_ERR_CNT(3)), 7, "seven MISSING in one cycle");
+    pulse_rel(HoldOut, 0);
+    expect_rd(12'(INU_REG_FRAME_STATUS), (1 << 16) | 32'b001011,
+              "FRAME_STATUS without the classes counted without a context");
+    pulse_drop(0);
+    pulse_drop(1);
+    pulse_drop(2);
+    wr(12'(INU_REG_IRQ_STATUS), 32'hFFFF_FFFF);
+  endtask
+
   task automatic test_irq_race();
     wr(12'(INU_REG_IRQ_STATUS), 32'hFFFF_FFFF);
     expect_rd(12'(INU_REG_IRQ_STATUS), 0, "cleared");
@@ -1626,6 +1678,7 @@ module tb_csr;
     test_apply();
     test_contexts();
     test_errors();
+    test_late_count();
     test_irq_race();
     test_peak();
     test_window();

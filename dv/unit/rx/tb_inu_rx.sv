@@ -60,6 +60,7 @@ module tb_inu_rx;
   inu_lin_beat_t lin_beat;
   logic lin_ready = 1'b1;
   inu_err_evt_t err;
+  logic [ErrN-1:0][1:0] err_late;
   logic nocontext;
   logic [CtxW-1:0] cond_sel;
   logic [CtxW-1:0] cond_sel_q;
@@ -102,6 +103,7 @@ module tb_inu_rx;
       .lin_o          (lin_beat),
       .lin_ready_i    (lin_ready),
       .err_o          (err),
+      .err_late_o     (err_late),
       .nocontext_o    (nocontext)
   );
 
@@ -166,6 +168,8 @@ module tb_inu_rx;
   int exp_drop[int];
   int got_nocontext = 0;
   int exp_nocontext = 0;
+  int got_late[ErrN];  // classes counted for frames whose context was granted again
+  int exp_late[ErrN];
 
   function automatic string beat_str(input int fid, input bit sof, input bit sol, input bit eol,
                                      input int tag);
@@ -201,6 +205,7 @@ module tb_inu_rx;
       if (ctx_drop) got_drop[owner[ctx_drop_idx]] = 1;
       if ($test$plusargs("trace") && (err.valid || ctx_drop || ctx_alloc)) $display("%0d err %0d ctx%0d %b drop %0d/%0d alloc %0d ok %0d idx %0d", cycle, err.valid, err.ctx, err.bits, ctx_drop, ctx_drop_idx, ctx_alloc, ctx_alloc_ok, ctx_alloc_idx);
       if (nocontext) got_nocontext++;
+      for (int k = 0; k < ErrN; k++) got_late[k] += int'(err_late[k]);
     end else begin
       if (s_tready !== 1'b0) fail("tready high in reset");
     end
@@ -234,9 +239,19 @@ module tb_inu_rx;
   int lost_fid;
   int lost_lines;
   int lost_stagger;
+  // Frame whose context alone was freed, and frames whose context was granted again since
+  int m_freed = -1;
+  bit gone[int];
+  int late_mask[int];
 
+  // A frame that has lost its context counts each class once more, unless it recorded it
   function automatic void add_err(input int f, input int cls);
-    exp_err[f] = exp_err[f] | (1 << cls);
+    if (gone.exists(f)) begin
+      if (((exp_err[f] | late_mask[f]) & (1 << cls)) == 0) exp_late[cls]++;
+      late_mask[f] = late_mask[f] | (1 << cls);
+    end else begin
+      exp_err[f] = exp_err[f] | (1 << cls);
+    end
   endfunction
 
   function automatic int geom_cls(input int e);
@@ -250,6 +265,8 @@ module tb_inu_rx;
       return 0;
     end
     m_busy++;
+    if (m_freed >= 0) gone[m_freed] = 1;
+    m_freed = -1;
     return 1;
   endfunction
 
@@ -565,6 +582,13 @@ module tb_inu_rx;
         errors++;
       end
     end
+    for (int k = 0; k < ErrN; k++) begin
+      if (got_late[k] != exp_late[k]) begin
+        $display("%s: class %0d counted without a context %0d times, expected %0d", name, k,
+                 got_late[k], exp_late[k]);
+        errors++;
+      end
+    end
     if (got_nocontext != exp_nocontext) begin
       $display("%s: nocontext got %0d expected %0d", name, got_nocontext, exp_nocontext);
       errors++;
@@ -602,6 +626,7 @@ module tb_inu_rx;
     #1;
     free_mask = '0;
     m_busy = 0;
+    m_freed = -1;
     for (int c = 0; c < CtxN; c++) begin
       if (busy[c] && !keep.exists(owner[c])) free_mask[c] = 1'b1;
       else if (busy[c]) m_busy++;
@@ -609,6 +634,20 @@ module tb_inu_rx;
     @(posedge clk_i);
     #1;
     free_mask = '0;
+  endtask
+
+  // The context of frame f goes back while every context is held, so the next grant takes it
+  task automatic free_frame(input int f);
+    idle(4);
+    if (busy != '1) fail("free_frame needs every context held");
+    free_mask = '0;
+    for (int c = 0; c < CtxN; c++) if (owner[c] == f) free_mask[c] = 1'b1;
+    if (free_mask == '0) fail($sformatf("frame %0d holds no context", f));
+    @(posedge clk_i);
+    #1;
+    free_mask = '0;
+    m_busy--;
+    m_freed = f;
   endtask
 
   // CONDITIONING REFERENCE
@@ -722,6 +761,7 @@ module tb_inu_rx;
 
   // SCENARIOS
   int refused_before;
+  int old_fid;
 
   initial begin
     commit_cfg = '0;
@@ -871,6 +911,66 @@ module tb_inu_rx;
     frame_pair(3);
     expect_end("short last line, discarded start of frame next cycle", 1);
     check("short last line followed at once by a discarded start of frame");
+    free_contexts();
+
+    // classes of a frame whose context went to the next frame count without the context
+    free_contexts();
+    repeat (CtxN - m_busy) frame_pair(3);
+    free_frame(fid[S]);
+    line(L, 8, 1);
+    line(S, 8);
+    for (int k = 0; k < 2; k++) line(L, 8);
+    for (int k = 0; k < 8; k++) begin
+      line(S, 8, k == 0);
+      if (k + 3 < 8) line(L, 8);
+    end
+    if (exp_late[ERR_GEOM_S] != 1) fail("a short line past HEIGHT should count once");
+    check("short line past HEIGHT after the context was granted again");
+    free_contexts();
+    repeat (CtxN - m_busy) frame_pair(3);
+    old_fid = fid[S];
+    free_frame(fid[S]);
+    beat(S, 0, 1);
+    line(L, 8, 1);
+    // The class still waits in the ingress when the grant comes in the next cycle.
+    exp_err[old_fid] &= ~(1 << ERR_GEOM_S);
+    late_mask[old_fid] |= 1 << ERR_GEOM_S;
+    exp_late[ERR_GEOM_S]++;
+    for (int k = 0; k < 2; k++) line(L, 8);
+    for (int k = 0; k < 8; k++) begin
+      line(S, 8, k == 0);
+      if (k + 3 < 8) line(L, 8);
+    end
+    if (exp_late[ERR_GEOM_S] != 2) fail("a class waiting at the grant should count once");
+    check("class waiting for the frame when its context is granted again");
+    free_contexts();
+    repeat (CtxN - m_busy) frame_pair(3);
+    free_frame(fid[L]);
+    line(S, 8, 1);
+    line(L, 8);
+    line(L, 5);
+    for (int k = 1; k < 8; k++) line(S, 8);
+    if (exp_late[ERR_GEOM_L] != 1) fail("a long line past HEIGHT should count once");
+    check("long line past HEIGHT after a short frame took the context");
+    // a class that the frame has recorded does not count again
+    free_contexts();
+    repeat (CtxN - m_busy - 1) frame_pair(3);
+    for (int k = 0; k < 3; k++) line(L, 8, k == 0);
+    for (int k = 0; k < 8; k++) begin
+      line(S, (k == 4) ? 5 : 8, k == 0);
+      if (k + 3 < 8) line(L, 8);
+    end
+    free_frame(fid[S]);
+    line(L, 8, 1);
+    line(S, 8);
+    line(S, 8);
+    for (int k = 0; k < 2; k++) line(L, 8);
+    for (int k = 0; k < 8; k++) begin
+      line(S, 8, k == 0);
+      if (k + 3 < 8) line(L, 8);
+    end
+    if (exp_late[ERR_GEOM_S] != 2) fail("a class recorded before should not count again");
+    check("line past HEIGHT of a frame that recorded GEOM_S");
     free_contexts();
 
     // frames cut short, then good frames
