@@ -74,7 +74,7 @@ Every pixel link after the join is valid/ready, carries one beat, and has regist
      - one event a cycle, applied before a beat of the same cycle. A long-frame event comes only with a long start of frame or with no long beat, and ``lng_abort`` only with a line's first beat, so ``inu_stg`` answers the long ready without them.
    * - ingress short frame end to ``inu_stg``
      - ``sht_end``, one bit from a register
-     - no ready. It comes in place of the beat of a short start of frame that ``inu_rx`` discards, never with a short beat, and ``inu_stg`` keeps it until the short FIFO has room.
+     - no ready. It comes in place of the beat of a short start of frame that ``inu_rx`` discards, or in the cycle after the last beat of a short line ``HEIGHT`` - 1 that ended short, never with a short beat, and ``inu_stg`` keeps it until the short FIFO has room.
    * - join to conditioning
      - ``inu_pair_beat_t``
      - valid/ready
@@ -94,6 +94,8 @@ Every pixel link after the join is valid/ready, carries one beat, and has regist
 Memory clients. Each of the four streams (ring write, ring read, reference write, reference read) talks to ``inu_mem`` with an ``inu_mem_req_t`` request (burst address and slack) under valid/ready. A read client asks only when its read FIFO has room for a whole burst, and read data come back as ``inu_mem_rdat_t`` with a valid and no ready. A write client asks only when a whole burst is in its buffer. ``inu_mem`` then pops the 16 beats with ``wr_pop`` (data ``inu_mem_wdat_t`` at the head of the buffer in that cycle) and returns one response (valid and error) a burst, in request order per stream. Slack is the number of 128-bit AXI beats the client can still deliver (read) or take (write) before it starves or fills. ``inu_mem`` grants the smallest slack on each address channel, round-robin among equals. The ring write is the one stream that loses data when it fills, because the input cannot be stalled, so while a ring burst waits for its write data, or the ring asks with less than a burst of room, ``inu_mem`` issues no new read and no reference write. This covers the catch-up after the two round trips at a frame start (ring read, then reference read), when the four streams together ask for about 75% of the memory's peak at 3840.
 
 Errors. ``inu_rx``, ``inu_stg`` and ``inu_tnr`` each report ``inu_err_evt_t`` events (context and class bits). ``inu_csr`` keeps the error bits of every context, counts a class once per frame and raises the interrupt. It exports the bits of every context, and the top reads them for TUSER on the end-of-frame beat.
+
+An exposure of ``inu_rx`` follows its frame until the exposure's next start of frame, so a line past ``HEIGHT`` can arrive after the frame has left and its context has been granted to a later frame. ``inu_rx`` never charges such a class to that context. It keeps the classes it has delivered for each context's frame, hands them at the grant to the exposure that still follows the old frame (only one can, because the grant comes with a start of frame that moves the other exposure on), and reports each class of the old frame that is new to it, together with any class still waiting for it at the grant, as a count per class (``err_late``, at most three frames a class and cycle). ``inu_csr`` adds these counts to ``ERR_CNT`` and sets the class bits of ``IRQ_STATUS`` without recording them on any context. The classes that ``inu_rx`` raises (``GEOM_L``, ``GEOM_S``, ``OVERFLOW``, ``MISSING``) come from no other unit, so its own record of them is the frame's record.
 
 Contexts. ``inu_rx`` asks ``inu_csr`` for a context at each accepted long start of frame and at each short start of frame without a partner. The grant is in the same cycle. A context has two holds, the end of frame at the output and the completion of the frame's reference writes, and is free when both are released. ``inu_rx`` drops a context at once when it releases a long frame without a short partner.
 
@@ -286,7 +288,7 @@ Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flop
 Ingress and pairing
 -------------------
 
-``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines (a line counts once its ``TLAST`` beat, or its beat ``WIDTH``/2 if that comes first, has been taken) and has no partner yet (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. The context request of a short start of frame does not wait for the ready of the long beat in the same cycle. When that beat is the refused first beat of the long frame that the short frame would pair with, the short frame goes out absent with that lost frame's context instead of a new one. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent. A short start of frame that ``inu_rx`` discards (``ENABLE`` clear or no free context) still ends the short frame in progress, and ``inu_rx`` raises ``sht_end`` in its place once for each short frame it took, because the join would otherwise wait for a later start of frame.
+``inu_rx`` runs one state machine per exposure. It counts beats per line and lines per frame against the frame's ``WIDTH`` and ``HEIGHT``, emits an end of line on beat ``WIDTH``/2 of a line that is too long, and drops lines past ``HEIGHT``. Because ``STAGGER`` + 2 is less than ``HEIGHT``, only the long frame in progress can be the partner of a short frame, so pairing needs no search: at a short start of frame, the long frame in progress is the partner when it has received S to S + 2 lines (a line counts once its ``TLAST`` beat, or its beat ``WIDTH``/2 if that comes first, has been taken) and has no partner yet (``FEV_SHT_PAIR``), and otherwise the short frame has no long exposure (``FEV_SHT_ABSENT``) and a new context. The context request of a short start of frame does not wait for the ready of the long beat in the same cycle. When that beat is the refused first beat of the long frame that the short frame would pair with, the short frame goes out absent with that lost frame's context instead of a new one. A long frame that reaches S + 3 lines unpaired is released (``FEV_LNG_RELEASE``), and so is an unpaired long frame that the next long start of frame cuts, at the cut. ``FEV_LNG_CLOSE`` tells ``inu_stg`` that the long frame in progress gets no more lines. ``inu_rx`` raises ``lng_abort`` when a long line loses its tail, so the ring writer marks that slot absent. A short start of frame that ``inu_rx`` discards (``ENABLE`` clear or no free context) still ends the short frame in progress, and ``inu_rx`` raises ``sht_end`` in its place once for each short frame it took, because the join would otherwise wait for a later start of frame. For the same reason ``inu_rx`` raises ``sht_end`` when short line ``HEIGHT`` - 1 ends without its beat ``WIDTH``/2 having been taken by ``inu_stg`` (``TLAST`` before that beat, or the line's tail dropped for overflow), one cycle after the line's last beat went out, and the join then pads the line and ends the frame. A short start of frame taken in that cycle ends the frame itself, so no end is raised. A full line ``HEIGHT`` - 1 raises none, because the join ends the frame at its last beat. A frame whose rest was dropped (a line's first beat refused) still ends at the next short start of frame.
 
 Stagger ring
 ------------
