@@ -32,7 +32,7 @@ One command a line, executed in order by one sequencer. Numbers are decimal unle
    * - ``P addr data mask timeout``
      - Poll by APB reads until (read and mask) equals data (hex), failing after timeout cycles.
    * - ``M key value``
-     - Memory model setting: ``rlat`` read latency in cycles, ``blat`` write response latency, ``bw`` percent of peak bandwidth, ``aready`` percent of cycles that offer ``AWREADY`` and ``ARREADY`` (0 holds every new request), ``rerr id n`` (SLVERR on the n-th read burst of ID id from now), ``werr id n`` (likewise for writes).
+     - Memory model setting: ``rlat`` read latency in cycles, ``blat`` write response latency, ``bw`` percent of peak bandwidth, ``aready`` percent of cycles that offer ``AWREADY`` and ``ARREADY`` (0 holds every new request), ``rerr id n`` (SLVERR on the n-th read burst of ID id from now), ``werr id n`` (likewise for writes), ``bhold id n`` (with n = 1 the write responses of ID id wait until a ``bhold id 0``, and those of the other ID pass them).
    * - ``S pct``
      - Output TREADY high with this probability in percent.
    * - ``T n``
@@ -57,7 +57,7 @@ Expectation file
 
 A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the seed, the scene, register settings, timing (``blank``, ``dense`` or ``line`` with 3,333-cycle line slots, jitter), memory settings, output readiness, and per frame the geometry, stagger, register changes, injected faults and stalls. A ``measure`` field names the target that ``measure.py`` computes from ``out.txt``. With ``nr_rule`` set, the generator writes ``NR_CKNEE``, ``NR_CSLOPE`` and both high scales by the firmware rule of the datapath note. Statistics are checked with ``P``, ``R`` and ``W`` lines only: after the frame count in ``FRAME_STATUS`` and ``STAT_READY`` are seen, the check sets ``STAT_LOCK``, reads the bins and zones, unlocks and clears ``STAT_READY``.
 
-A frame entry can also carry ``eof_stall`` (``cycles``, ``need_werr``), which writes an ``H`` line before the frame's last short line, and ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. A ``during`` action runs before the short line of the frame that its ``line`` names, so a statistics check there reads the bank of the frame before while this frame is still arriving. With ``apply_after_long`` set to n, the frame's settings and ``APPLY`` are written after long line n of the frame before, which must come ahead of that frame's short start of frame. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
+A frame entry can also carry ``eof_stall`` (``cycles``, ``need_werr``), which writes an ``H`` line before the frame's last short line, and ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. Memory settings take ``bhold`` as [ID, 1 or 0]. An ``extra_lines`` fault of the short exposure with ``after_next_long`` set to n sends the lines past ``HEIGHT`` once the next frame has sent n long lines, instead of right after the frame's last line. An action that polls ``FRAME_STATUS`` (``poll``, ``status``, ``ctx_free``) fails after ``timeout`` cycles when that is given, and after 400,000 otherwise. A ``during`` action runs before the short line of the frame that its ``line`` names, so a statistics check there reads the bank of the frame before while this frame is still arriving. With ``apply_after_long`` set to n, the frame's settings and ``APPLY`` are written after long line n of the frame before, which must come ahead of that frame's short start of frame. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
 ``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. An ``after`` or ``during`` action of kind ``poll`` waits until ``FRAME_STATUS`` counts the frames that the model has sent by then. One of kind ``join_end`` tells the model that the join has finished the short exposure of a frame there (the frame of index ``frame``, by default its own), which decides the long lines that a short frame ended early still writes to the ring, and then polls the same way, so that no later long line arrives before that frame has left. The generator fails on a join end that comes before that short frame has ended, which for a frame whose rest was dropped is at the next short start of frame. In the first run of an overflow case both kinds of poll are a single read, because the model does not know the drops yet. On copies of the model with a wrong rule, ``cut_long_lead`` failed at the first long line written after the join end when those lines still went to the ring, ``enable_clear_cut_long`` failed at its poll when a long start of frame that arrives while ``ENABLE`` is clear left the cut frame open, and ``enable_clear_unpaired`` failed at the first reference byte when such a start of frame did not release the unpaired long frame. ``overflow_early_end`` failed at the first long line after the drop (ring line 52) when the dropped beat ended the short frame and released its long frame, and also when the frame waited for the next short start of frame but its later long lines were not written. It failed at its poll after frame 1 when the dropped beat ended the frame and only its long frame was waited for. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. One of kind ``ctx_free`` waits for the frame count in the same way (a single read in the first run of an overflow case), then ``wait`` cycles more (2,000 by default) for the last reference write responses, and reads ``STATUS.CTX_BUSY`` at 0. The generator fails if the model still has a frame there that holds a context, because the model cannot tell which context that is.
 

@@ -224,6 +224,16 @@ class Builder:
         def short_started(g):
             return fs > g or (fs == g and ns > 0)
 
+        def held_past_height(g):
+            """Long lines of the next frame that frame g's short lines past HEIGHT wait for, or None."""
+            for fault in frames[g].get("faults", []):
+                if fault["kind"] == "extra_lines" and fault.get("exp", "S") == "S" and "after_next_long" in fault:
+                    return int(fault["after_next_long"])
+            return None
+
+        def past_height_waits(g):
+            return held_past_height(g) is not None and ns >= frames[g]["settings"]["HEIGHT"]
+
         def long_ok():
             if fl >= count:
                 return False
@@ -233,7 +243,7 @@ class Builder:
                         return False
                 elif not short_started(fl - 1):
                     return False
-                if not overlap and fs < fl:
+                if not overlap and fs < fl and not (fs == fl - 1 and past_height_waits(fs)):
                     return False
             if short_lines[fl] and fs <= fl:
                 done = ns if fs == fl else 0
@@ -244,6 +254,8 @@ class Builder:
         def short_ok():
             if fs >= count or not short_lines[fs]:
                 return False
+            if past_height_waits(fs):
+                return fs + 1 < count and emitted_long[fs + 1] >= held_past_height(fs)
             need_long = len(long_lines[fs])
             if need_long == 0:
                 return fl > fs
@@ -424,6 +436,9 @@ class Builder:
         for key in ("rlat", "blat", "bw", "aready"):
             if key in mem:
                 self.cmds.append(("M", key, int(mem[key])))
+        if "bhold" in mem:
+            ident, value = mem["bhold"]
+            self.cmds.append(("M", "bhold", int(ident), int(value)))
 
     def reset_point(self, f, fault, next_settings):
         """Reset in frame f, then the checks of the first cycles after it and a fresh setup."""
@@ -610,7 +625,8 @@ def expand_checks(cmds, snaps, case):
         if what == "ctx_free" and case.get("learning"):
             out.append(("R", regs.ADDR["FRAME_STATUS"], 0, 0))
         else:
-            out.append(("P", regs.ADDR["FRAME_STATUS"], count << 16, 0xFFFF0000, POLL_TIMEOUT))
+            out.append(("P", regs.ADDR["FRAME_STATUS"], count << 16, 0xFFFF0000,
+                        int(action.get("timeout", POLL_TIMEOUT))))
         if what == "poll":
             continue
         if what == "ctx_free":

@@ -92,6 +92,7 @@ module inu_tb_axi_mem
   int unsigned blat = 450;
   int unsigned bw = 100;
   int unsigned aready_pct = 80;
+  bit b_hold[IdN];  // write responses of this ID wait until released
 
   // STORAGE AND STATE
   logic [DataW-1:0] mem[u64_t];  // one entry per 16-byte word
@@ -110,6 +111,7 @@ module inu_tb_axi_mem
   int unsigned r_id;
   int unsigned r_last_id;
   bit b_active;
+  int unsigned b_pick;  // b_q entry on the B channel
   int unsigned reads_outstanding;
   int unsigned since_release;
   u64_t now;
@@ -160,6 +162,7 @@ module inu_tb_axi_mem
     prev_rid = 0;
     prev_rmid = 1'b0;
     for (int i = 0; i < IdN; i++) begin
+      b_hold[i] = 1'b0;
       rd_count[i] = 0;
       wr_count[i] = 0;
       stat_rd_err[i] = 0;
@@ -178,6 +181,10 @@ module inu_tb_axi_mem
         bw = int'(a);
       end
       "aready": aready_pct = int'(a);
+      "bhold": begin
+        if (a >= IdN || b > 1) tb_fail($sformatf("memory setting bhold %0d %0d is invalid", a, b));
+        else b_hold[a] = b[0];
+      end
       "rerr": begin
         if (a >= IdN || b == 0) tb_fail($sformatf("memory setting rerr %0d %0d is invalid", a, b));
         else rd_err_at[a].push_back(rd_count[a] + b);
@@ -206,6 +213,7 @@ module inu_tb_axi_mem
     r_id = 0;
     r_last_id = 0;
     b_active = 1'b0;
+    b_pick = 0;
     reads_outstanding = 0;
   endfunction
 
@@ -337,11 +345,11 @@ module inu_tb_axi_mem
       // write response
       if (bvalid_o && bready_i) begin
         u64_t burst_addr;
-        burst_addr = b_q[0].addr >> 8;
+        burst_addr = b_q[b_pick].addr >> 8;
         pending_writes[burst_addr]--;
-        if (b_q[0].id == 0) ring_readable[burst_addr] = 1'b1;
-        if (b_q[0].resp != RespOkay) stat_wr_err[b_q[0].id]++;
-        void'(b_q.pop_front());
+        if (b_q[b_pick].id == 0) ring_readable[burst_addr] = 1'b1;
+        if (b_q[b_pick].resp != RespOkay) stat_wr_err[b_q[b_pick].id]++;
+        b_q.delete(b_pick);
         b_active = 1'b0;
       end
 
@@ -434,10 +442,19 @@ module inu_tb_axi_mem
       end
       wready_o <= w_reserved;
 
-      if (!b_active && b_q.size() != 0 && b_q[0].due <= now) begin
-        b_active = 1'b1;
-        bid_o <= IdW'(b_q[0].id);
-        bresp_o <= b_q[0].resp;
+      // Responses leave in the order their bursts completed. A held ID is passed over, which
+      // keeps every ID in order.
+      if (!b_active) begin
+        foreach (b_q[i]) begin
+          if (b_hold[b_q[i].id]) continue;
+          if (b_q[i].due <= now) begin
+            b_active = 1'b1;
+            b_pick = i;
+            bid_o <= IdW'(b_q[i].id);
+            bresp_o <= b_q[i].resp;
+          end
+          break;
+        end
       end
       bvalid_o <= b_active;
     end

@@ -360,7 +360,7 @@ module tb_top
           split(text, words);
           if (words.size() < 3 || words.size() > 4) return bad_stim(path, line_no, text);
           c.key = words[1];
-          if ((c.key == "rerr" || c.key == "werr") != (words.size() == 4)) begin
+          if ((c.key == "rerr" || c.key == "werr" || c.key == "bhold") != (words.size() == 4)) begin
             return bad_stim(path, line_no, text);
           end
           n = $sscanf(words[2], "%d", c.a);
