@@ -62,7 +62,7 @@ Features and cases
      - ``cut_no_context``, ``cut_no_context_long``, ``cut_no_context_mixed``, ``cut_open_long_refused``
      -
    * - Geometry errors, cut and missing frames
-     - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``snr_one_row`` (frames cut to one line with the spatial filter on), ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``cut_long_lead`` (a short frame cut at line 11 while its long frame, 8 lines ahead, still arrives, so that the long lines after the join has finished it are discarded), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``
+     - ``geom_lines``, ``missing_lines``, ``cut_frame``, ``snr_one_row`` (frames cut to one line with the spatial filter on), ``tnr_cut_ref_rows`` (a filtered frame cut short, then frames that write the reference rows it left out), ``cut_long_lead`` (a short frame cut at line 11 while its long frame, 8 lines ahead, still arrives, so that the long lines after the join has finished it are discarded), ``missing_short``, ``missing_long``, ``lost_short_tall``, ``lost_short_many``, ``short_last_line_snr_off`` and ``short_last_line_snr_on`` (a last line of 16 of 46 beats in the last frame, then no input for 20,000 cycles, in which the frame must leave padded with its end of frame and free its context), ``geom_past_height_regranted`` (a short line past ``HEIGHT`` that arrives after the frame's freed context went to the next long frame, while reference write responses held back keep the other two contexts busy. It must count once in ``ERR_CNT`` and leave the next frame clean)
      - ``frame_cut_then_good``
    * - Ring slots and contexts of unpaired long frames: releases back to back and mixed with paired, cut and short-only frames, at stagger 2, 8, 16 and 64, with the memory at 1 µs, stalled to 5% or with 6,000-cycle reads, each case ending with two tall frames so that a range left unfreed overflows the ring
      - ``release_unpaired_burst``, ``release_unpaired_mix``, ``release_unpaired_s64``, ``release_unpaired_stall``, ``release_cut_slow_read``

@@ -34,7 +34,7 @@ Function
      - met
    * - Short, long and missing lines and frames are detected, counted and flagged, and the block recovers at the next start of frame.
      - Interface: Errors
-     - ``geom_lines``, ``missing_lines``, ``missing_short``, ``missing_long``, ``cut_frame``, ``lost_short_tall``, ``lost_short_many``, ``unit/rx``, ``unit/stg``. Frames after each fault are compared exactly, and the error counters are read back at the end of every case.
+     - ``geom_lines``, ``missing_lines``, ``missing_short``, ``missing_long``, ``cut_frame``, ``lost_short_tall``, ``lost_short_many``, ``short_last_line_snr_off`` and ``short_last_line_snr_on`` (a short last line, then no input), ``geom_past_height_regranted`` (a line past ``HEIGHT`` after its frame's context was granted again), ``unit/rx``, ``unit/stg``. Frames after each fault are compared exactly, and the error counters are read back at the end of every case.
      -
      - met
    * - Overflow is flagged, and the block recovers.
