@@ -166,175 +166,6 @@ Here S is the frame's stagger, L the period of one long and one short line, R th
 
 At that minimum period of 1,300 cycles and 1 µs, a frame may see output stalls of at most T = 1,200 - (S + 2)·L cycles in all, for example 450 cycles for 64 x 8 frames at stagger 3 with 150-cycle lines. In general the budget needs P >= ((S + 2)·L + T + 1,400) / 2 at 1 µs, so a frame whose (S + 2)·L is above 1,200 cycles, which lines shorter than 100 cycles allow, needs a period above the minimum even without stalls. When the stalls keep frame f's end of frame at the output past the long start of frame of frame f + 3, that start of frame finds every context held and the long frame f + 3 is discarded. Its short start of frame then either finds a context freed in the meantime, and the frame is joined with the long exposure absent, or is discarded as well. Each start of frame that is refused counts once in ``ERR_CNT[3]`` (``MISSING``).
 
-
-Inuvik-ISP takes the long and short exposures of a staggered-HDR Bayer sensor on one AXI4-Stream port, keeps the long exposure's leading lines in a DRAM ring, merges the two exposures and filters the result in time and space. The merged, filtered frame leaves as 20-bit linear Bayer at two pixels a clock. This note gives everything that can be seen at the ports and registers. The arithmetic of every pixel stage is in the datapath note, and the units behind the ports are in the architecture note.
-
-Build parameters
-----------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Parameter
-     - Default
-     - Range tested
-     - Meaning
-   * - ``MAX_WIDTH``
-     - 3840
-     - 1280 to 4096
-     - Widest line in pixels, an even number. Sets the short FIFO, the ring pitch and every line buffer.
-   * - ``IN_BITS``
-     - 12
-     - 10 to 14
-     - Width of a raw sensor code.
-   * - ``MAX_STAGGER``
-     - 64
-     - 8 to 64
-     - Largest lead of the long exposure in lines.
-
-Ports
------
-
-All ports are synchronous to ``clk_i`` (450 MHz). ``rst_ni`` is asynchronous and active low.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Width
-     - Description
-   * - ``clk_i``
-     - in
-     - 1
-     - Clock for pixels, AXI and APB.
-   * - ``rst_ni``
-     - in
-     - 1
-     - Asynchronous reset, active low. Released inside the block on the clock.
-   * - ``s_axis_tvalid_i``
-     - in
-     - 1
-     - Input beat valid.
-   * - ``s_axis_tready_o``
-     - out
-     - 1
-     - High whenever the block is out of reset. Never used for flow control.
-   * - ``s_axis_tdata_i``
-     - in
-     - 32
-     - Bits 15:0 hold pixel x and bits 31:16 pixel x+1, each ``IN_BITS`` wide in the low bits. Upper bits are ignored.
-   * - ``s_axis_tdest_i``
-     - in
-     - 1
-     - 0 for the long exposure, 1 for the short exposure.
-   * - ``s_axis_tuser_i``
-     - in
-     - 1
-     - Start of frame, on the first beat of an exposure's frame.
-   * - ``s_axis_tlast_i``
-     - in
-     - 1
-     - Last beat of a line.
-   * - ``m_axis_tvalid_o``
-     - out
-     - 1
-     - Output beat valid.
-   * - ``m_axis_tready_i``
-     - in
-     - 1
-     - Output beat taken.
-   * - ``m_axis_tdata_o``
-     - out
-     - 40
-     - Bits 19:0 hold pixel x and bits 39:20 pixel x+1, unsigned 20-bit linear.
-   * - ``m_axis_tuser_o``
-     - out
-     - 3
-     - Bit 0 start of frame, bit 1 end of frame, bit 2 frame error (valid on the end-of-frame beat, 0 elsewhere).
-   * - ``m_axis_tlast_o``
-     - out
-     - 1
-     - Last beat of a line.
-   * - ``m_axi_aw*``
-     - out
-     - AXI4
-     - ``awid`` 2, ``awaddr`` 40, ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awcache`` 4, ``awprot`` 3, ``awvalid``, and ``awready`` in.
-   * - ``m_axi_w*``
-     - out
-     - AXI4
-     - ``wdata`` 128, ``wstrb`` 16, ``wlast``, ``wvalid``, and ``wready`` in.
-   * - ``m_axi_b*``
-     - in
-     - AXI4
-     - ``bid`` 2, ``bresp`` 2, ``bvalid``, and ``bready`` out.
-   * - ``m_axi_ar*``
-     - out
-     - AXI4
-     - ``arid`` 2, ``araddr`` 40, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2, ``arcache`` 4, ``arprot`` 3, ``arvalid``, and ``arready`` in.
-   * - ``m_axi_r*``
-     - in
-     - AXI4
-     - ``rid`` 2, ``rdata`` 128, ``rresp`` 2, ``rlast``, ``rvalid``, and ``rready`` out.
-   * - ``psel_i``, ``penable_i``, ``pwrite_i``
-     - in
-     - 1 each
-     - APB4 control.
-   * - ``paddr_i``
-     - in
-     - 12
-     - Byte address. Bits 1:0 are ignored.
-   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
-     - in
-     - 32, 4, 3
-     - APB4 write data, byte strobes and protection. ``pprot_i`` is ignored.
-   * - ``pready_o``, ``prdata_o``, ``pslverr_o``
-     - out
-     - 1, 32, 1
-     - APB4 response.
-   * - ``irq_o``
-     - out
-     - 1
-     - Level interrupt, high while any enabled status bit is set.
-
-Input stream
-------------
-
-Every beat holds two horizontally adjacent pixels of one exposure. Lines are even in width and start on an even column, so each beat holds one green pixel and one red or blue pixel. ``s_axis_tready_o`` is high in every cycle outside reset, and a beat with ``s_axis_tvalid_i`` high is taken in that cycle. Beats of the two exposures may interleave in any way, and each exposure is tracked on its own.
-
-The long exposure must lead. Long line n+S must start before short line n starts, where S is the committed ``STAGGER`` of the frame (0 to ``MAX_STAGGER``), and ``STAGGER`` + 2 must be less than ``HEIGHT``. At a short start of frame the long frame in progress must have received between S and S + 2 lines (a line counts once its ``TLAST`` beat, or its beat ``WIDTH``/2 if that comes first, has been taken). A ring line is read only once the whole long line and all its write responses are in, so that a line found bad is absent as a whole. At stagger 0, long line n should therefore end before short line n starts. A long line that arrives later than that is tolerated as long as the short FIFO can hold the short beats that wait for it (``MAX_WIDTH`` beats less the output backlog).
-
-No horizontal blanking is needed. Long starts of frame must be at least 1,300 cycles apart (see Configuration and shadowing). The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
-
-The output may be stalled. Beats that wait for the output are held in the short FIFO, which holds ``MAX_WIDTH`` beats. Its last two entries are kept for short starts of frame, so that a frame's first beat is never refused while the frame's pairing event has been taken, and other beats fill it to ``MAX_WIDTH`` - 2. Two entries are enough because the newest beat at that limit belongs to a frame that holds one of the three contexts until its end of frame has left the output, so at most two more short frames can start before the FIFO drains, and a later short start of frame finds no free context. Legal traffic needs at most about 1,100 beats for the memory round trip at stagger 0 and up to ``MAX_WIDTH``/2 beats for the spatial filter's flush at the end of a frame. The output may therefore hold ``m_axis_tready_i`` low for up to 512 cycles at a time, provided that over every input line period it takes beats at least as fast as short beats arrive. A longer stall overflows the short FIFO, with the outcome given under Errors. The stalls that one frame sees must also fit the context budget under Configuration and shadowing, which is the tighter limit at short frame periods.
-
-Output stream
--------------
-
-Exactly one output pixel leaves for every pixel of every accepted short line, in raster order, and every output line has ``WIDTH`` pixels. Start of frame marks the first beat of a frame. End of frame marks the last beat of the frame's last line, which is line ``HEIGHT`` - 1 or, for a frame cut short, the last accepted line. With the spatial filter on, the frame leaves two lines after its input. With it off, the last beat of each line is held until the block knows whether the line ends the frame (the next short line or start of frame has arrived, or the line is line ``HEIGHT`` - 1).
-
-The frame error bit is set on the end-of-frame beat when any error class of the frame was recorded by the first cycle in which that beat is offered, and it holds while the beat waits for ``m_axis_tready_i``, like the rest of the beat. Every error is certain to be recorded by then except a reference write error, an error in input that follows the frame's last line (a line past ``HEIGHT``, or beats past ``WIDTH``/2 in line ``HEIGHT`` - 1) and an error response on a ring burst that the frame never uses (read data that are dropped, or the write of a line that is never read). A reference write error can reach the writing frame after its end of frame has left, and then shows only in the counters, the interrupt status and the next frames (see Errors).
-
-Configuration and shadowing
----------------------------
-
-Firmware writes the pending set and then sets ``CTRL.APPLY``. At the next start of frame that takes a context (a long one, or a short one without a partner), the pending set is copied into the committed set and ``APPLY`` clears. Every start of frame that takes one of the three frame contexts loads it from the committed set (after that copy), and the frame carries the index of its context through the whole pipeline. Every unit takes its settings from the context of the frame it is working on, so a unit that starts a frame late still sees that frame's settings.
-
-A long frame pairs with one short frame only, so a short start of frame that arrives while the long frame in progress already has its partner finds none. A short frame with a partner uses its partner's context, and one without takes a new context. The one exception follows a dropped long start of frame beat (see Overflow under Errors).
-
-A context is freed when the frame's end of frame has been taken at the output and all its reference writes have received their write responses. A long frame that is released without a short partner frees its context at once. A start of frame that finds no free context drops its frame (see Errors).
-
-A context is held for the frame period P (from one long start of frame to the next), the stagger and two output lines, up to three memory round trips (ring write to read, the first reference read, the last reference write response) and the output stalls that the frame sees. A long start of frame finds a free context when the frame three before it has been released, so three contexts are enough when::
-
-   P + (S + 2)·L + 3·R + T + 50 <= 3·P
-
-Here S is the frame's stagger, L the period of one long and one short line, R the memory latency (450 cycles at 1 µs) and T the number of cycles in which ``m_axis_tready_i`` is low between the frame's long start of frame and its end of frame at the output. The 50 cycles are a reserve for the latency that the units add at each frame start, which may grow by a few cycles in a unit. Because S + 2 is less than ``HEIGHT``, (S + 2)·L is at most P - L, and without stalls or reserve the budget holds at every period of at least 3·R - L, which is below 1,300 cycles for every legal line. That is where the minimum period of the Input stream section comes from. Full-size frames are thousands of times longer, and only small test frames need vertical blanking to meet it.
-
-At that minimum period of 1,300 cycles and 1 µs, a frame may see output stalls of at most T = 1,200 - (S + 2)·L cycles in all, for example 450 cycles for 64 x 8 frames at stagger 3 with 150-cycle lines. In general the budget needs P >= ((S + 2)·L + T + 1,400) / 2 at 1 µs, so a frame whose (S + 2)·L is above 1,200 cycles, which lines shorter than 100 cycles allow, needs a period above the minimum even without stalls. When the stalls keep frame f's end of frame at the output past the long start of frame of frame f + 3, that start of frame finds every context held and the long frame f + 3 is discarded. Its short start of frame then either finds a context freed in the meantime, and the frame is joined with the long exposure absent, or is discarded as well. Each start of frame that is refused counts once in ``ERR_CNT[3]`` (``MISSING``).
-
-<<<<<<< HEAD
-``CTRL.ENABLE`` is looked at only at a start of frame. A start of frame that arrives while it is clear ends the frame in progress of its exposure, as any start of frame does, and is then discarded with the rest of its frame. A short frame that it cuts is joined and sent without waiting for a later start of frame, and a long frame that it cuts is released with ``MISSING`` if it has no short partner yet. Clearing ``ENABLE`` never cuts a frame whose start of frame was taken: its beats are still taken to the end of the frame, and it is joined, filtered and sent, writes every reference row and frees its context as usual. A long frame whose short start of frame arrives while ``ENABLE`` is clear has no partner and is released at S + 3 lines with ``MISSING``. The first frame to reach the temporal filter after ``ENABLE`` is set bypasses it (see the datapath note).
-=======
 ``CTRL.ENABLE`` is looked at only at a start of frame. A start of frame that arrives while it is clear ends the frame in progress of its exposure, as any start of frame does, and is then discarded with the rest of its frame. A short frame that it cuts is joined and sent without waiting for a later start of frame, and a long frame that it cuts is released with ``MISSING`` if it has no short partner yet. Clearing ``ENABLE`` never cuts a frame whose start of frame was taken: its beats are still taken to the end of the frame, and it is joined, filtered and sent, writes every reference row and frees its context as usual. A long frame whose short start of frame arrives while ``ENABLE`` is clear has no partner and is released at S + 3 lines with ``MISSING``. The first frame to reach the temporal filter after ``ENABLE`` is set, or after reset, bypasses the filter (see the datapath note). That frame may have been accepted before ``ENABLE`` was cleared. A long frame released without a short partner never reaches the filter, so the bypass goes to the next frame that does.
 
 Registers marked shadowed in the map belong to the pending set. Reads of them return the pending value. Registers not shadowed take effect at once.
