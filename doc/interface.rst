@@ -495,7 +495,7 @@ Each case below sets its error class on the frame named and counts that frame on
      - Outcome
    * - Line with fewer than ``WIDTH``/2 beats, short exposure
      - ``GEOM_S``
-     - The line is padded to ``WIDTH`` by repeating its last short beat. The long pixels of the padded beats come from the long line as usual.
+     - The line is padded to ``WIDTH`` by repeating its last short beat. The long pixels of the padded beats come from the long line as usual. When the line is line ``HEIGHT`` - 1, the frame is padded and sent without waiting for a later start of frame, also when the line ended short because an overflow dropped its tail after its first beat.
    * - Line with fewer than ``WIDTH``/2 beats, long exposure
      - ``GEOM_L``
      - The long line is absent.
@@ -553,7 +553,7 @@ The input is never stalled, so overflow is the block's normal defence against an
 - The short start of frame always finds room in the short FIFO (see Input stream), so an overflowing short frame keeps at least its first beat.
 - A frame records ``OVERFLOW`` once, however many of its lines lose beats, and carries the frame error bit on its end of frame. ``OVERFLOW`` is known before the end of frame leaves.
 - A filtered frame that overflowed writes reference rows for the lines it has, and the next frame bypasses the temporal filter as after any bad frame.
-- A short frame whose rest is dropped ends at the next short start of frame that arrives, as a frame cut short does, and is then joined and sent, so its end of frame leaves only after that start of frame.
+- A short frame whose rest is dropped ends at the next short start of frame that arrives, as a frame cut short does, and is then joined and sent, so its end of frame leaves only after that start of frame. This holds too when the dropped first beat is that of line ``HEIGHT`` - 1.
 - A short frame that ends early, because its rest was dropped or a short start of frame cut it, releases its long frame when the join reaches the end of the short frame. Long lines of that long frame that arrive before that are written to the ring and never read, and later ones are discarded until the next long start of frame. The discarded lines record no class.
 - A long frame whose start of frame beat is dropped writes nothing to the ring. It records ``OVERFLOW`` and is discarded at once with its context, without ``MISSING``, and no short frame can pair with it. A short start of frame that would have paired with it is joined with the long exposure absent in a new context and records ``MISSING``.
 - The exception is a short start of frame taken in the cycle right after that dropped beat, which would have paired with the long frame had the beat been taken (at stagger 0, or at stagger 1 when that beat also ended its line). It takes over the discarded frame's context instead of a new one, so it needs no free context, takes no pending ``APPLY`` and carries ``MISSING`` as well as ``OVERFLOW``. Either way ``ERR_CNT`` counts one ``OVERFLOW`` and one ``MISSING``.
