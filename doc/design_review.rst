@@ -1,7 +1,7 @@
 Design review
 =============
 
-The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out.
+The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out. A sixth review took the frame end of a short last line, the count of a class whose frame's context has been granted again and the temporal filter's bypass decisions, and found two faults and four gaps in the notes, all still open.
 
 First review
 ------------
@@ -236,3 +236,47 @@ A further review took the fix of V1 and V2, two entries kept for starts of frame
      - none
      - No fault beyond V4.
      - Worked by hand from the notes, not run.
+
+Review of the short last line, late classes and the bypass decisions
+--------------------------------------------------------------------
+
+We reviewed three changes against the requirements, the interface note, the architecture note and the datapath note, without the RTL, the tests or the model. They are the frame end that ``inu_rx`` raises when short line ``HEIGHT`` - 1 ends short (architecture note, Internal links and Ingress and pairing), the count of a class whose frame's context has already been granted to a later frame (architecture note, Errors, and interface note, Interrupts and Requests that meet), and the temporal filter's bypass after a bad frame and after ``ENABLE`` (datapath note, Temporal filter, and architecture note, Reference buffers). Each case was worked by hand and none was run. The interface note on this branch carries a merge fault (W6), and we read the later of its two ``ENABLE`` paragraphs.
+
+The frame end of a short last line holds in every case we worked. The port carries one beat a cycle, so no short start of frame shares the cycle of the line's last beat. One taken in the next cycle ends the frame itself and no end is raised, and a discarded one there raises the single end that the frame is owed. One taken later finds the end ahead of it in the FIFO, or waiting in its register at the fill limit, where the start of frame takes a kept entry and the waiting end is dropped. A discarded start of frame after the end raises nothing, because the frame has had its end. The end counts against the fill limit, so it never takes an entry kept for a start of frame, and the newest ordinary entry at the limit still belongs to a frame that holds its context, so the two-entry argument of V5 stands. A line ``HEIGHT`` - 1 of exactly ``WIDTH``/2 beats raises no end and ends the frame at its last beat, with or without ``TLAST`` (beats after it are dropped as ``GEOM_S``). An overflow in that line raises the end one cycle after the refused beat, unless the refused beat is the line's first, and then the frame waits for the next start of frame as the interface note (Overflow) states. Reset clears the end's register and the record of the open frame together. A frame ended this way has all its ``HEIGHT`` lines at the join, so the spatial filter flushes its two rows as at any end of frame and the FIFO budget for that flush is unchanged, and the frame frees its context earlier than before, which only helps the context budget. The interface note does not state the new outcome (W4).
+
+For the classes of ``inu_rx`` the late count holds. Its record per context holds the classes that either exposure delivered, so a class that the frame recorded before the grant is not counted again, and a second line past ``HEIGHT`` counts nothing. Only one exposure can still follow the old frame at the grant, because the grant comes with a start of frame that moves the other one on. A class raised before the grant and not yet delivered is reported as late, so none is lost in the allocation cycle and none reaches the new frame's context. We found no cycle that needs more than three counts of one class. The classes of ``inu_stg`` have no such path (W1), and whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context the allocator picks (W3).
+
+The bypass after a bad frame holds where the frame before recorded its classes before its context was granted again. ``inu_tnr`` keeps what it collected, so a bad frame whose context goes to a later frame before the next frame arrives still makes that frame bypass, and the new owner's own classes, which land on the context after the grant, do not. A reference write error that reaches the filter between the next frame's arrival and its decision is caught by the write-error condition, as the interface note (Requests that meet) allows. The ``ENABLE`` mark holds for ``ENABLE`` toggled twice between frames (one mark, one bypass), for reset (which arms it while both buffers count as unwritten anyway), and for a long frame released without a partner, which leaves the mark to the next frame. It fails for a frame accepted before a disable that reaches the filter after the enable (W2). A reference write error that reaches the reading frame after its end of frame leaves the bypass of the frame after it open (W5). The changes add a few flip-flops and no storage worth counting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1. A ring error of a frame whose context has been granted again. Default build, 64x8 frames, stagger 4, line pairs of 150 cycles, long starts of frame 1,300 cycles apart, the temporal filter on, write responses 450 cycles after the write. The memory holds the reference write responses (ID 1) from the first reference row of frame f-2 until 200 cycles after the long start of frame of g, so f-2 and f-1 keep their contexts. Frame f sends only its long exposure and is released with ``MISSING`` when its line 6 ends (S + 3 lines unpaired), about 930 cycles after its start of frame. Its context x is free at once, while the burst of line 6 is still to be written (interface note, Requests that meet). The long start of frame of g, at 1,300 cycles, finds x the only free context and takes it. The write of line 6 is answered with ``SLVERR`` at about 1,400 cycles, and ``inu_stg`` reports ``RING_ERR`` for x. The late path is that of ``inu_rx`` alone (architecture note, Errors), so ``inu_csr`` records the class on x. g, a whole frame, leaves with the frame error bit set and ``RING_ERR`` in ``FRAME_STATUS``, and the temporal filter finds it bad, so g+1 bypasses. The interface note (Requests that meet) counts the error for f and records it on no frame, and in the grant cycle itself its row for an error event in the allocation cycle loses it instead. Ring read data of a cut frame that return after the frame has left take the same path.
+     - medium
+     - Report an error on a ring burst whose context has been granted again through the late count, as ``inu_rx`` does. A bit per outstanding ring burst, set when its context is granted, marks the error as late, and ``inu_stg`` keeps one bit per context so that it counts ``RING_ERR`` once for that frame. The cheaper way is to record no class for such an error and say so in the interface note, as for reference reads after their frame. Either way the row for an error event in the allocation cycle must say which units it still applies to.
+     - Open
+   * - W2. A frame accepted before a disable reaches the filter after the enable. Default build, 64x8 frames, stagger 2, line pairs of 150 cycles, long starts of frame 1,300 cycles apart, the temporal filter on, the spatial filter off. The memory holds the reference write responses (ID 1) from the first reference row of frame a-2. a-1 reads a-2's buffer, so its row 0 read waits, its first beat stays at the head of the filter's input FIFO, and a waits behind it. ``ENABLE`` is cleared after the short start of frame of a and set again after that of a+1, so both starts of frame of a+1 are discarded. The memory then answers the held writes, a-1 passes, and a reaches the filter after the rise, takes the mark and bypasses, though it follows a-1 directly. a+2, the first frame accepted after ``ENABLE`` was set, finds the mark taken and a good frame before it, and is filtered against the reference that a wrote before the disable, with a+1 missing between them. That reference is what the bypass after enable of the requirements keeps out of the filter, and the rule before this change (the first frame to take a context after the rise) bypassed a+2 here. Which frame bypasses also rests on when a frame reaches the filter, which the ports do not show, so for a frame still in the block at the rise the notes give no outcome that can be checked at the ports.
+     - medium
+     - Let only a frame whose context was granted after the rise take the mark. ``inu_tnr`` already sees every grant. It keeps a bit per context, set at a grant while the mark is armed and cleared at a grant otherwise, and the first frame to reach the filter with its bit set bypasses and disarms the mark. A frame granted before the rise neither takes nor needs the mark, and a long frame released without a partner still leaves it to the next frame. The bypassed frame then follows from the starts of frame and the ``ENABLE`` write alone (interface note, Requests that meet).
+     - Open
+   * - W3. A late class of the frame before against the next frame's bypass. Default build, 64x8 frames, stagger 2, line pairs of 150 cycles, the temporal filter on, write responses after 20 cycles. Frame f (context x) is good and filtered, and has left with its writes answered when the long start of frame of g comes 3,000 cycles after its own, with all three contexts free. Between that start of frame and the short one of g, 300 cycles later, the short exposure sends a ninth line of f, which records ``GEOM_S`` for f. If g was granted x, the class is late, counted and on no frame, and ``inu_tnr``, which stopped collecting x at the grant, filters g against f's reference. If g was granted another context, the class lands on the free x, ``inu_tnr`` still collects it, and g bypasses. The notes do not give the order in which free contexts are granted, so a reader cannot tell which output is right, and the datapath note (the frame before "was bad, as recorded when the frame's first beat reaches the filter") reads as a bypass in both.
+     - low
+     - Make the outcome independent of the allocation. ``inu_rx`` passes each late class with the context of its frame, and ``inu_tnr`` adds a late class of the frame before, reported before the next frame arrives, to what it collected, so g bypasses either way. The interface row for an error of a frame whose context has been granted again then says that such a class still counts against the next frame at the filter. Stating the allocation order instead would let the model predict the output, but would keep the output depending on the allocator.
+     - Open
+   * - W4. The interface note does not say when a frame whose line ``HEIGHT`` - 1 ends short leaves. Default build, 64x8 frames, line 7 of frame f ends with ``TLAST`` on its 10th of 32 beats, and nothing follows on the input. The architecture note (Ingress and pairing) ends f at once. The interface note says only that the line is padded (Errors), and that a frame whose rest is dropped ends at the next short start of frame (Overflow), so a reader can expect f, and the release of its context, either at once or only at the next short start of frame, which here never comes.
+     - low
+     - State in the interface note (Errors) that a frame whose line ``HEIGHT`` - 1 ends short, by ``TLAST`` or by an overflow after its first beat, is padded and sent without waiting for a later start of frame, and that one whose line ``HEIGHT`` - 1 loses its first beat waits for the next short start of frame.
+     - Open
+   * - W5. A reference write error that reaches the reading frame after its end of frame, older than this change. Default build, 64x8 frames, the temporal filter on, ``DY`` -64. Frame f writes buffer B. The memory answers its rows 0 and 1, holds the later reference write responses until a few hundred cycles after the end of frame of f+1 has left, and then answers row 7 with ``SLVERR``. f+1 reads B, but at ``DY`` -64 only rows 0 and 1 (datapath note, Filtered pixels), so no read waits for row 7 and f+1 leaves first. Its own writes follow those of f on ID 1, so it still holds its context and records ``REF_ERR`` ("when it reads that buffer", interface note, Errors) after its end of frame. f+2 then bypasses if its first beat reached the filter after that, and is filtered otherwise, and the ports do not show which. The interface note leaves only the next frame's outcome free (Requests that meet), and does not say whether a reading frame that never reads the failed row records the class.
+     - low
+     - Record ``REF_ERR`` on the reading frame only for failed rows that it reads. The read gating makes it learn of them before the read, so the class is in place before its end of frame and before the next frame reaches the filter, and f+2 is filtered in the case above. Otherwise add the frame after the reading frame to the row of Requests that meet, with the order free.
+     - Open
+   * - W6. The interface note on this branch carries a merge fault. Its first 169 lines repeat its opening sections up to the context budget of Configuration and shadowing, and that section then holds two versions of the ``ENABLE`` paragraph between conflict markers. The first lacks the bypass after reset and the frame released without a partner, so a reader has two rules for the case of W2.
+     - low
+     - Keep the second version of the paragraph and drop the repeated lines and the markers.
+     - Open
