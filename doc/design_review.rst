@@ -271,7 +271,7 @@ The bypass after a bad frame holds where the frame before recorded its classes b
    * - W4. The interface note does not say when a frame whose line ``HEIGHT`` - 1 ends short leaves. Default build, 64x8 frames, line 7 of frame f ends with ``TLAST`` on its 10th of 32 beats, and nothing follows on the input. The architecture note (Ingress and pairing) ends f at once. The interface note says only that the line is padded (Errors), and that a frame whose rest is dropped ends at the next short start of frame (Overflow), so a reader can expect f, and the release of its context, either at once or only at the next short start of frame, which here never comes.
      - low
      - State in the interface note (Errors) that a frame whose line ``HEIGHT`` - 1 ends short, by ``TLAST`` or by an overflow after its first beat, is padded and sent without waiting for a later start of frame, and that one whose line ``HEIGHT`` - 1 loses its first beat waits for the next short start of frame.
-     - Open
+     - Fixed as proposed in the interface note (Errors, the row of a short line, and Overflow). ``short_last_line_snr_off`` and ``short_last_line_snr_on`` run the case and check the end of frame and the free context.
    * - W5. A reference write error that reaches the reading frame after its end of frame, older than this change. Default build, 64x8 frames, the temporal filter on, ``DY`` -64. Frame f writes buffer B. The memory answers its rows 0 and 1, holds the later reference write responses until a few hundred cycles after the end of frame of f+1 has left, and then answers row 7 with ``SLVERR``. f+1 reads B, but at ``DY`` -64 only rows 0 and 1 (datapath note, Filtered pixels), so no read waits for row 7 and f+1 leaves first. Its own writes follow those of f on ID 1, so it still holds its context and records ``REF_ERR`` ("when it reads that buffer", interface note, Errors) after its end of frame. f+2 then bypasses if its first beat reached the filter after that, and is filtered otherwise, and the ports do not show which. The interface note leaves only the next frame's outcome free (Requests that meet), and does not say whether a reading frame that never reads the failed row records the class.
      - low
      - Record ``REF_ERR`` on the reading frame only for failed rows that it reads. The read gating makes it learn of them before the read, so the class is in place before its end of frame and before the next frame reaches the filter, and f+2 is filtered in the case above. Otherwise add the frame after the reading frame to the row of Requests that meet, with the order free.
@@ -279,4 +279,4 @@ The bypass after a bad frame holds where the frame before recorded its classes b
    * - W6. The interface note on this branch carries a merge fault. Its first 169 lines repeat its opening sections up to the context budget of Configuration and shadowing, and that section then holds two versions of the ``ENABLE`` paragraph between conflict markers. The first lacks the bypass after reset and the frame released without a partner, so a reader has two rules for the case of W2.
      - low
      - Keep the second version of the paragraph and drop the repeated lines and the markers.
-     - Open
+     - Fixed on main before the merge of this review: the note holds the one paragraph.
