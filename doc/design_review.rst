@@ -279,4 +279,4 @@ The bypass after a bad frame holds where the frame before recorded its classes b
    * - W6. The interface note on this branch carries a merge fault. Its first 169 lines repeat its opening sections up to the context budget of Configuration and shadowing, and that section then holds two versions of the ``ENABLE`` paragraph between conflict markers. The first lacks the bypass after reset and the frame released without a partner, so a reader has two rules for the case of W2.
      - low
      - Keep the second version of the paragraph and drop the repeated lines and the markers.
-     - Fixed on main before the merge of this review: the note holds the one paragraph.
+     - Fixed. The note holds the second paragraph only and no repeated lines, which was read after the fix. No test covers a document.
