@@ -37,49 +37,60 @@ module inu_fv_stg_queue
   logic            head_valid;
   logic [CtxW-1:0] head_ctx_unused;
   logic            head_paired_unused;
-  logic [SeqW-1:0] head_first_unused;
-  logic [RowW-1:0] head_lines_unused;
-  logic            head_closed_unused;
+  logic            reader_ahead_unused;
+  logic            reader_valid_unused;
+  logic [CtxW-1:0] reader_ctx_unused;
+  logic [CtxW-1:0] reader_ctx_next_unused;
+  logic            reader_paired_unused;
+  logic [SeqW-1:0] reader_first_unused;
+  logic [RowW-1:0] reader_lines_unused;
+  logic            reader_closed_unused;
   logic            look_bad;
   logic            look_closed;
   logic            look_done;
 
   inu_stg_queue u_queue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .fev_i           (fev_i),
-      .frame_start_i   (frame_start_i),
-      .frame_ok_i      (frame_ok_i),
-      .frame_ctx_i     (frame_ctx_i),
-      .line_alloc_i    (line_alloc_i),
-      .open_valid_i    (open_valid_i),
-      .open_seq_i      (open_seq_i),
-      .line_bad_i      (line_bad_i),
-      .line_bad_seq_i  (line_bad_seq_i),
-      .rsp_bad_i       (rsp_bad_i),
-      .rsp_bad_seq_i   (rsp_bad_seq_i),
-      .done_seq_i      (done_seq_i),
-      .slot_avail_o    (slot_avail),
-      .alloc_seq_o     (alloc_seq),
-      .drop_lines_o    (drop_lines),
-      .kill_open_o     (kill_open_unused),
-      .head_valid_o    (head_valid),
-      .head_ctx_o      (head_ctx_unused),
-      .head_paired_o   (head_paired_unused),
-      .head_first_o    (head_first_unused),
-      .head_lines_o    (head_lines_unused),
-      .head_closed_o   (head_closed_unused),
-      .look_seq_i      (look_seq_i),
-      .look_bad_o      (look_bad),
-      .look_closed_o   (look_closed),
-      .look_done_o     (look_done),
-      .read_start_i    (read_start_i),
-      .skip_i          (skip_i),
-      .skip_seq_i      (skip_seq_i),
-      .ret_i           (ret_i),
-      .ret_seq_i       (ret_seq_i),
-      .frame_end_i     (frame_end_i),
-      .frame_end_line_i(frame_end_line_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fev_i            (fev_i),
+      .frame_start_i    (frame_start_i),
+      .frame_ok_i       (frame_ok_i),
+      .frame_ctx_i      (frame_ctx_i),
+      .line_alloc_i     (line_alloc_i),
+      .open_valid_i     (open_valid_i),
+      .open_seq_i       (open_seq_i),
+      .line_bad_i       (line_bad_i),
+      .line_bad_seq_i   (line_bad_seq_i),
+      .rsp_bad_i        (rsp_bad_i),
+      .rsp_bad_seq_i    (rsp_bad_seq_i),
+      .done_seq_i       (done_seq_i),
+      .slot_avail_o     (slot_avail),
+      .alloc_seq_o      (alloc_seq),
+      .drop_lines_o     (drop_lines),
+      .kill_open_o      (kill_open_unused),
+      .head_valid_o     (head_valid),
+      .head_ctx_o       (head_ctx_unused),
+      .head_paired_o    (head_paired_unused),
+      .reader_next_i    (1'b0),
+      .reader_ahead_o   (reader_ahead_unused),
+      .reader_valid_o   (reader_valid_unused),
+      .reader_ctx_o     (reader_ctx_unused),
+      .reader_ctx_next_o(reader_ctx_next_unused),
+      .reader_paired_o  (reader_paired_unused),
+      .reader_first_o   (reader_first_unused),
+      .reader_lines_o   (reader_lines_unused),
+      .reader_closed_o  (reader_closed_unused),
+      .look_seq_i       (look_seq_i),
+      .look_bad_o       (look_bad),
+      .look_closed_o    (look_closed),
+      .look_done_o      (look_done),
+      .read_start_i     (read_start_i),
+      .skip_i           (skip_i),
+      .skip_seq_i       (skip_seq_i),
+      .ret_i            (ret_i),
+      .ret_seq_i        (ret_seq_i),
+      .frame_end_i      (frame_end_i),
+      .frame_end_line_i (frame_end_line_i)
   );
 
   // EVENTS ON THE TRACKED SLOT

@@ -129,11 +129,17 @@ module inu_stg
   // FRAME QUEUES AND SLOTS
   logic head_valid;
   logic [CtxW-1:0] head_ctx;
-  logic [CtxW-1:0] head_ctx_next;
   logic head_paired;
-  logic [SeqW-1:0] head_first;
-  logic [RowW-1:0] head_lines;
-  logic head_closed;
+  logic reader_next;
+  logic reader_ahead;
+  logic reader_valid;
+  logic [CtxW-1:0] reader_ctx;
+  logic [CtxW-1:0] reader_ctx_next;
+  logic reader_paired;
+  logic [SeqW-1:0] reader_first;
+  logic [RowW-1:0] reader_lines;
+  logic reader_closed;
+  logic join_busy;
   logic [SeqW-1:0] look_seq;
   logic look_bad;
   logic look_closed;
@@ -147,50 +153,55 @@ module inu_stg
   logic [RowW-1:0] frame_end_line;
 
   inu_stg_queue u_queue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .fev_i           (fev_i),
-      .frame_start_i   (frame_start),
-      .frame_ok_i      (frame_ok),
-      .frame_ctx_i     (frame_ctx),
-      .line_alloc_i    (line_alloc),
-      .open_valid_i    (open_valid),
-      .open_seq_i      (open_seq),
-      .line_bad_i      (line_bad),
-      .line_bad_seq_i  (line_bad_seq),
-      .rsp_bad_i       (rsp_bad),
-      .rsp_bad_seq_i   (rsp_bad_seq),
-      .done_seq_i      (done_seq),
-      .slot_avail_o    (slot_avail),
-      .alloc_seq_o     (alloc_seq),
-      .drop_lines_o    (drop_lines),
-      .kill_open_o     (kill_open),
-      .drop_lines_pre_o(drop_lines_pre),
-      .kill_open_pre_o (kill_open_pre),
-      .head_valid_o    (head_valid),
-      .head_ctx_o      (head_ctx),
-      .head_ctx_next_o (head_ctx_next),
-      .head_paired_o   (head_paired),
-      .head_first_o    (head_first),
-      .head_lines_o    (head_lines),
-      .head_closed_o   (head_closed),
-      .look_seq_i      (look_seq),
-      .look_bad_o      (look_bad),
-      .look_closed_o   (look_closed),
-      .look_done_o     (look_done),
-      .read_start_i    (read_start),
-      .skip_i          (skip),
-      .skip_seq_i      (skip_seq),
-      .ret_i           (ret),
-      .ret_seq_i       (ret_seq),
-      .frame_end_i     (frame_end),
-      .frame_end_line_i(frame_end_line)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fev_i            (fev_i),
+      .frame_start_i    (frame_start),
+      .frame_ok_i       (frame_ok),
+      .frame_ctx_i      (frame_ctx),
+      .line_alloc_i     (line_alloc),
+      .open_valid_i     (open_valid),
+      .open_seq_i       (open_seq),
+      .line_bad_i       (line_bad),
+      .line_bad_seq_i   (line_bad_seq),
+      .rsp_bad_i        (rsp_bad),
+      .rsp_bad_seq_i    (rsp_bad_seq),
+      .done_seq_i       (done_seq),
+      .slot_avail_o     (slot_avail),
+      .alloc_seq_o      (alloc_seq),
+      .drop_lines_o     (drop_lines),
+      .kill_open_o      (kill_open),
+      .drop_lines_pre_o (drop_lines_pre),
+      .kill_open_pre_o  (kill_open_pre),
+      .head_valid_o     (head_valid),
+      .head_ctx_o       (head_ctx),
+      .head_paired_o    (head_paired),
+      .reader_next_i    (reader_next),
+      .reader_ahead_o   (reader_ahead),
+      .reader_valid_o   (reader_valid),
+      .reader_ctx_o     (reader_ctx),
+      .reader_ctx_next_o(reader_ctx_next),
+      .reader_paired_o  (reader_paired),
+      .reader_first_o   (reader_first),
+      .reader_lines_o   (reader_lines),
+      .reader_closed_o  (reader_closed),
+      .look_seq_i       (look_seq),
+      .look_bad_o       (look_bad),
+      .look_closed_o    (look_closed),
+      .look_done_o      (look_done),
+      .read_start_i     (read_start),
+      .skip_i           (skip),
+      .skip_seq_i       (skip_seq),
+      .ret_i            (ret),
+      .ret_seq_i        (ret_seq),
+      .frame_end_i      (frame_end),
+      .frame_end_line_i (frame_end_line)
   );
 
   // SETTINGS SELECT
-  // The ring reader and the join both start a frame at the head of the short-frame queue, so
-  // one select serves them. It follows the head, and inu_csr registers it, so cfg_ctx_q is the
-  // context that cfg_i shows.
+  // One select serves the ring reader and the join. It follows the reader's frame one cycle
+  // early, and inu_csr registers it, so cfg_ctx_q is the context that cfg_i shows. The reader
+  // moves on to the next frame only once the join has latched the geometry of its own.
   logic [CtxW-1:0] cfg_sel_q;
   logic [CtxW-1:0] cfg_ctx_q;
 
@@ -199,7 +210,7 @@ module inu_stg
       cfg_sel_q <= '0;
       cfg_ctx_q <= '0;
     end else begin
-      cfg_sel_q <= head_ctx_next;
+      cfg_sel_q <= reader_ctx_next;
       cfg_ctx_q <= cfg_sel_q;
     end
   end
@@ -226,12 +237,15 @@ module inu_stg
       .ring_base_i     (ring_base_i),
       .cfg_ctx_i       (cfg_ctx_q),
       .cfg_i           (cfg_i),
-      .head_valid_i    (head_valid),
-      .head_ctx_i      (head_ctx),
-      .head_paired_i   (head_paired),
-      .head_first_i    (head_first),
-      .head_lines_i    (head_lines),
-      .head_closed_i   (head_closed),
+      .next_frame_o    (reader_next),
+      .ahead_i         (reader_ahead),
+      .join_busy_i     (join_busy),
+      .frame_valid_i   (reader_valid),
+      .frame_ctx_i     (reader_ctx),
+      .frame_paired_i  (reader_paired),
+      .frame_first_i   (reader_first),
+      .frame_lines_i   (reader_lines),
+      .frame_closed_i  (reader_closed),
       .look_seq_o      (look_seq),
       .look_bad_i      (look_bad),
       .look_closed_i   (look_closed),
@@ -344,6 +358,7 @@ module inu_stg
       .lng_err_i    (lng_err),
       .lng_pop_o    (lng_pop),
       .frame_end_o  (frame_end),
+      .busy_o       (join_busy),
       .pair_valid_o (pair_valid_o),
       .pair_o       (pair_o),
       .pair_ready_i (pair_ready_i)
@@ -391,7 +406,7 @@ module inu_stg
   assign err_o = err_q;
 
   `INU_ASSERT(sfifo_level_bound, level <= LevelW'(MAX_WIDTH))
-  `INU_ASSERT(select_one_ahead, cfg_sel_q == head_ctx)
+  `INU_ASSERT(select_names_reader_frame, cfg_sel_q == reader_ctx)
   `INU_ASSERT(end_not_with_beat, !(sht_end_i && sht_valid_i))
   `INU_ASSERT(end_leaves_kept_entries, !(end_push && (level >= LevelW'(MAX_WIDTH - SofKeep))))
   `INU_ASSERT(end_waits_for_sof, !(end_pend_q && sht_valid_i && !sht_i.sof))
@@ -402,7 +417,9 @@ module inu_stg
   `INU_COVER(cover_frame_end_replaced, end_pend_q && sht_push)
   `INU_COVER(cover_last_kept_entry, sht_push && (level == LevelW'(MAX_WIDTH - 1)))
   `INU_COVER(cover_long_refused, lng_valid_i && !lng_ready_o)
-  `INU_COVER(cover_cut_frame_release, frame_end && (frame_end_line < head_lines))
+  `INU_COVER(cover_cut_frame_release, frame_end && !reader_ahead && (frame_end_line < reader_lines))
+  `INU_COVER(cover_read_ahead_of_join, reader_ahead && read_start)
+  `INU_COVER(cover_end_with_reader_ahead, frame_end && reader_ahead)
   `INU_COVER(cover_bad_line_skipped, skip)
   `INU_COVER(cover_ring_error, err_o.valid)
 

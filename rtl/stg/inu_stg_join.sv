@@ -33,6 +33,7 @@ module inu_stg_join
     output logic             lng_pop_o,
 
     output logic frame_end_o,
+    output logic busy_o,  // geometry of the head frame latched
 
     // joined pairs
     output logic           pair_valid_o,
@@ -174,6 +175,7 @@ module inu_stg_join
 
   assign desc_pop_o  = take_desc && paired_q;
   assign frame_end_o = end_frame;
+  assign busy_o      = frame_q;
 
   // STATE UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,6 +264,13 @@ module inu_stg_join
   `INU_ASSERT(eof_on_eol, !(pair_valid_o && pair_o.eof && !pair_o.eol))
   `INU_ASSERT(sof_has_frame, !(!frame_q && sht_valid_i && h_sof && !h_end && !head_valid_i))
   `INU_ASSERT(frame_at_queue_head, !frame_q || (head_valid_i && (head_ctx_i == ctx_q)))
+`ifndef SYNTHESIS
+  // The struct shows the join's own context in at least the two cycles after the start.
+  logic own_geometry;
+  assign own_geometry = (beats_q == (cfg_i.width >> 1)) && (last_row_q == cfg_i.height - 1'b1);
+
+  `INU_ASSERT(geometry_of_own_frame, (frame_q && (cfg_ctx_i == ctx_q)) |-> own_geometry)
+`endif
   `INU_ASSERT(end_never_joined, !(beat_go && h_end && !is_pad))
   `INU_ASSERT(long_pop_valid, !(lng_pop_o && !lng_valid_i))
   `INU_ASSERT(desc_pop_valid, !(desc_pop_o && !desc_valid_i))

@@ -27,14 +27,21 @@ module inu_stg_queue
     output logic            drop_lines_pre_o,  // the two above without this cycle's frame event
     output logic            kill_open_pre_o,
 
-    // head of the short-frame queue and its long frame
+    // head of the short-frame queue, the join's frame
     output logic            head_valid_o,
     output logic [CtxW-1:0] head_ctx_o,
-    output logic [CtxW-1:0] head_ctx_next_o,  // head context in the next cycle
     output logic            head_paired_o,
-    output logic [SeqW-1:0] head_first_o,
-    output logic [RowW-1:0] head_lines_o,
-    output logic            head_closed_o,
+
+    // frame of the ring reader, the head or the entry behind it, and its long frame
+    input  logic            reader_next_i,
+    output logic            reader_ahead_o,
+    output logic            reader_valid_o,
+    output logic [CtxW-1:0] reader_ctx_o,
+    output logic [CtxW-1:0] reader_ctx_next_o,  // reader context in the next cycle
+    output logic            reader_paired_o,
+    output logic [SeqW-1:0] reader_first_o,
+    output logic [RowW-1:0] reader_lines_o,
+    output logic            reader_closed_o,
 
     // slot status for the ring reader
     input  logic [SeqW-1:0] look_seq_i,
@@ -227,15 +234,38 @@ module inu_stg_queue
   assign head_valid_o = (sfq_count_q != '0);
   assign head_ctx_o = head_ctx;
   assign head_paired_o = sfq_q[sfq_rd_q][0];
-  assign head_first_o = lng_q[head_ctx].first;
-  assign head_lines_o = lng_q[head_ctx].lines;
-  assign head_closed_o = lng_q[head_ctx].closed;
 
-  // The settings selects of the ring reader and the join follow the head one cycle early.
-  logic [SfqW-1:0] sfq_rd_next;
-  assign sfq_rd_next = sfq_rd_q + SfqW'(frame_end_i);
-  assign head_ctx_next_o = (sfq_push && (sfq_wr_q == sfq_rd_next)) ? sfq_entry[CtxW:1] :
-                                                                     sfq_q[sfq_rd_next][CtxW:1];
+  // READER FRAME
+  // The reader moves on to the entry behind the head once it has decided every line of the
+  // head frame and the join has started that frame, and it is back at the head when the join
+  // ends the frame.
+  logic reader_ahead_q;
+  logic [SfqW-1:0] reader_idx;
+  logic [SfqW-1:0] reader_idx_next;
+  logic [CtxW-1:0] reader_ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reader_ahead_q <= 1'b0;
+    end else begin
+      reader_ahead_q <= (reader_ahead_q || reader_next_i) && !frame_end_i;
+    end
+  end
+
+  assign reader_idx = sfq_rd_q + SfqW'(reader_ahead_q);
+  assign reader_ctx = sfq_q[reader_idx][CtxW:1];
+  assign reader_ahead_o = reader_ahead_q;
+  assign reader_valid_o = (sfq_count_q > (SfqW + 1)'(reader_ahead_q));
+  assign reader_ctx_o = reader_ctx;
+  assign reader_paired_o = sfq_q[reader_idx][0];
+  assign reader_first_o = lng_q[reader_ctx].first;
+  assign reader_lines_o = lng_q[reader_ctx].lines;
+  assign reader_closed_o = lng_q[reader_ctx].closed;
+
+  // The settings select follows the reader's frame one cycle early.
+  assign reader_idx_next = sfq_rd_q + SfqW'(reader_ahead_q || reader_next_i || frame_end_i);
+  assign reader_ctx_next_o = (sfq_push && (sfq_wr_q == reader_idx_next)) ?
+      sfq_entry[CtxW:1] : sfq_q[reader_idx_next][CtxW:1];
 
   // SLOT TABLE
   // Marks name a slot by its index, so the wrap bit of the sequence is not needed.
@@ -382,5 +412,6 @@ module inu_stg_queue
   `INU_ASSERT(line_of_open_frame, !(line_alloc_i && !frame_start_i && drop_lines_o))
   `INU_ASSERT(sfq_no_overflow, !(sfq_push && (sfq_count_q == (SfqW + 1)'(SfqN))))
   `INU_ASSERT(sfq_no_underflow, !(frame_end_i && (sfq_count_q == '0)))
+  `INU_ASSERT(reader_one_frame_ahead, !(reader_next_i && (reader_ahead_q || !head_valid_o)))
 
 endmodule

@@ -1,4 +1,4 @@
-// Ring reader: reads the long lines of the head frame back into the read FIFO.
+// Ring reader: reads the long lines of each paired frame back into the read FIFO.
 module inu_stg_rd
   import inu_pkg::*;
 #(
@@ -15,13 +15,16 @@ module inu_stg_rd
     input logic          [CtxW-1:0] cfg_ctx_i,
     input inu_geom_cfg_t            cfg_i,
 
-    // head frame and slot status
-    input  logic            head_valid_i,
-    input  logic [CtxW-1:0] head_ctx_i,
-    input  logic            head_paired_i,
-    input  logic [SeqW-1:0] head_first_i,
-    input  logic [RowW-1:0] head_lines_i,
-    input  logic            head_closed_i,
+    // reader frame and slot status
+    output logic            next_frame_o,
+    input  logic            ahead_i,         // reader frame is the one after the join's
+    input  logic            join_busy_i,     // join has started its frame
+    input  logic            frame_valid_i,
+    input  logic [CtxW-1:0] frame_ctx_i,
+    input  logic            frame_paired_i,
+    input  logic [SeqW-1:0] frame_first_i,
+    input  logic [RowW-1:0] frame_lines_i,
+    input  logic            frame_closed_i,
     output logic [SeqW-1:0] look_seq_o,
     input  logic            look_bad_i,
     input  logic            look_closed_i,
@@ -32,7 +35,7 @@ module inu_stg_rd
     output logic            ret_o,
     output logic [SeqW-1:0] ret_seq_o,
 
-    // end of the head frame at the join
+    // end of the join's frame
     input  logic            frame_end_i,
     output logic [RowW-1:0] frame_end_line_o,
 
@@ -92,11 +95,13 @@ module inu_stg_rd
   logic [SeqW-1:0] seq_q;
   logic [CtxW-1:0] ctx_q;
   logic [12:0] line_beats_q;
+  logic [12:0] join_beats_q;  // line beats of the join's frame while the reader is ahead
 
   // READ FIFO POINTERS, in bursts
   logic [PosW-1:0] res_q;  // next position to reserve
   logic [PosW-1:0] fill_q;  // position receiving data
   logic [PosW-1:0] rd_q;  // position being fetched
+  logic [PosW-1:0] bound_q;  // first position of the reader's frame while it is ahead
   logic [PosW-1:0] reserved;
   logic [PosW-1:0] in_flight;
   logic [PosW-1:0] ready_bursts;
@@ -110,12 +115,16 @@ module inu_stg_rd
 
   // DESCRIPTORS
   logic [DescN-1:0] desc_q;
-  logic [DescW-1:0] desc_count_q;
+  logic [DescW-1:0] desc_wr_q;
+  logic [DescW-1:0] desc_rd_q;
+  logic [DescW-1:0] desc_bound_q;  // first descriptor of the reader's frame while it is ahead
+  logic [DescW-1:0] desc_count;
   logic desc_push;
   logic desc_absent;
   logic desc_room;
 
-  assign desc_room = (desc_count_q < DescW'(DescN));
+  assign desc_count = desc_wr_q - desc_rd_q;
+  assign desc_room  = (desc_count < DescW'(DescN));
 
   // REQUEST REGISTER AND TAGS
   logic req_valid_q;
@@ -137,20 +146,22 @@ module inu_stg_rd
 
   assign req_free = !req_valid_q || rd_req_ready_i;
 
-  // A frame's geometry is read once cfg_i shows its head.
+  // A frame's geometry is read once cfg_i shows its context.
   logic cfg_ready;
-  assign cfg_ready = (cfg_ctx_i == head_ctx_i);
+  assign cfg_ready = (cfg_ctx_i == frame_ctx_i);
 
   // LINE WALK
   logic in_ring;
 
-  assign look_seq_o = head_first_i + SeqW'(line_q);
-  assign in_ring = (line_q < head_lines_i);
+  assign look_seq_o = frame_first_i + SeqW'(line_q);
+  assign in_ring = (line_q < frame_lines_i);
 
   // A line cut with bursts still in flight keeps its slot. Its last issued burst becomes the
-  // last of the line, and the slot is freed when that burst returns.
-  assign cut_partial = frame_end_i && (state_q == RD_ISSUE) && (burst_q != '0) && !tags_empty;
-  assign frame_end_line_o = line_q + RowW'(cut_partial);
+  // last of the line, and the slot is freed when that burst returns. A reader that is ahead
+  // has decided every line of the ended frame, so the frame has no unread line to release.
+  assign cut_partial = frame_end_i && !ahead_i && (state_q == RD_ISSUE) && (burst_q != '0) &&
+                       !tags_empty;
+  assign frame_end_line_o = ahead_i ? '1 : line_q + RowW'(cut_partial);
 
   always_comb begin
     state_d = state_q;
@@ -162,14 +173,17 @@ module inu_stg_rd
     read_start_o = 1'b0;
     load = 1'b0;
     load_last = (burst_q == bursts_q);
-    if (frame_end_i) begin
+    next_frame_o = 1'b0;
+    if (frame_end_i && !ahead_i) begin
       // The queue takes line_q as the first unread line in this cycle.
       state_d = RD_IDLE;
       line_d  = '0;
     end else begin
       unique case (state_q)
         RD_IDLE: begin
-          if (head_valid_i && head_paired_i && cfg_ready) begin
+          if (frame_valid_i && !frame_paired_i) begin
+            state_d = RD_DONE;
+          end else if (frame_valid_i && cfg_ready) begin
             state_d = RD_SIZE;
           end
         end
@@ -194,7 +208,7 @@ module inu_stg_rd
                 burst_d = '0;
                 state_d = RD_ISSUE;
               end
-            end else if (head_closed_i) begin
+            end else if (frame_closed_i) begin
               desc_push = 1'b1;
               desc_absent = 1'b1;
               line_d = line_q + 1'b1;
@@ -209,6 +223,15 @@ module inu_stg_rd
               line_d  = line_q + 1'b1;
               state_d = RD_DECIDE;
             end
+          end
+        end
+        RD_DONE: begin
+          // The join holds the geometry of its frame from its start on, so the select can
+          // move on to the next frame.
+          if (!ahead_i && join_busy_i) begin
+            next_frame_o = 1'b1;
+            state_d = RD_IDLE;
+            line_d = '0;
           end
         end
         default: ;
@@ -228,15 +251,21 @@ module inu_stg_rd
       seq_q <= '0;
       ctx_q <= '0;
       line_beats_q <= '0;
+      join_beats_q <= '0;
     end else begin
       state_q <= state_d;
       line_q  <= line_d;
       burst_q <= burst_d;
+      if (state_q == RD_IDLE) begin
+        ctx_q <= frame_ctx_i;
+      end
       if (state_q == RD_SIZE) begin
         height_q <= cfg_i.height;
         bits_q <= BitsW'(cfg_i.width) * BitsW'(IN_BITS);
         line_beats_q <= 13'(cfg_i.width >> 1);
-        ctx_q <= head_ctx_i;
+      end
+      if (next_frame_o) begin
+        join_beats_q <= line_beats_q;
       end
       if (state_q == RD_BURSTS) begin
         bursts_q <= BidxW'((bits_q - 1'b1) >> $clog2(BurstBits));
@@ -388,16 +417,23 @@ module inu_stg_rd
       fetch_first_q <= 1'b0;
       fetch_err_q <= 1'b0;
       stage_count_q <= '0;
+      bound_q <= '0;
     end else if (frame_end_i) begin
-      // Everything reserved so far belongs to the ended frame. Data still in
-      // flight land behind the new read position and are never fetched.
-      rd_q <= res_q;
+      // Everything reserved for the ended frame is dropped. Its data still in flight land
+      // behind the new read position and are never fetched. A reader that is ahead keeps its
+      // frame, and the fetch starts again at that frame's first burst. The fetch can run into
+      // that burst before the end but never through it, because the unpacker stalls on a beat
+      // that the join does not take, so the burst keeps its space.
+      rd_q <= ahead_i ? bound_q : res_q;
       fetch_word_q <= '0;
       fetch_pend_q <= 1'b0;
       stage_count_q <= '0;
     end else begin
       fetch_pend_q  <= fetch;
       stage_count_q <= stage_after;
+      if (next_frame_o) begin
+        bound_q <= res_q;
+      end
       if (fetch) begin
         fetch_first_q <= burst_first_q[rd_q[IdxW-1:0]] && (fetch_word_q == '0);
         fetch_err_q   <= burst_err_q[rd_q[IdxW-1:0]];
@@ -434,37 +470,36 @@ module inu_stg_rd
       .out_data_o  (lng_data_o),
       .out_err_o   (lng_err_o),
       .out_ready_i (lng_pop_i),
-      .line_beats_i(line_beats_q),
+      .line_beats_i(ahead_i ? join_beats_q : line_beats_q),
       .out_last_o  (lng_last_unused)
   );
 
   // DESCRIPTOR QUEUE
-  logic [DescN-1:0] desc_d;
-  logic [DescW-1:0] desc_count_d;
-
-  always_comb begin
-    desc_d = desc_pop_i ? (desc_q >> 1) : desc_q;
-    desc_count_d = desc_count_q - DescW'(desc_pop_i);
-    if (desc_push) begin
-      desc_d[desc_count_d[DescW-2:0]] = desc_absent;
-      desc_count_d = desc_count_d + 1'b1;
-    end
-  end
-
+  // A frame end drops the descriptors of the ended frame only.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_q <= '0;
-      desc_count_q <= '0;
-    end else if (frame_end_i) begin
-      desc_count_q <= '0;
+      desc_wr_q <= '0;
+      desc_rd_q <= '0;
+      desc_bound_q <= '0;
     end else begin
-      desc_q <= desc_d;
-      desc_count_q <= desc_count_d;
+      if (desc_push) begin
+        desc_q[desc_wr_q[DescW-2:0]] <= desc_absent;
+        desc_wr_q <= desc_wr_q + 1'b1;
+      end
+      if (frame_end_i) begin
+        desc_rd_q <= ahead_i ? desc_bound_q : desc_wr_q;
+      end else if (desc_pop_i) begin
+        desc_rd_q <= desc_rd_q + 1'b1;
+      end
+      if (next_frame_o) begin
+        desc_bound_q <= desc_wr_q;
+      end
     end
   end
 
-  assign desc_valid_o  = (desc_count_q != '0);
-  assign desc_absent_o = desc_q[0];
+  assign desc_valid_o  = (desc_count != '0);
+  assign desc_absent_o = desc_q[desc_rd_q[DescW-2:0]];
 
   // ASSERTIONS
   `INU_ASSERT_HOLD(req_hold, rd_req_valid_o, rd_req_ready_i, rd_req_o)
@@ -495,19 +530,28 @@ module inu_stg_rd
   end
 
   // The queue releases every slot from the cut line on.
-  assign cut_slot = head_first_i[SeqW-2:0] + (SeqW - 1)'(frame_end_line_o);
+  assign cut_slot = frame_first_i[SeqW-2:0] + (SeqW - 1)'(frame_end_line_o);
 
-  assign cut_in_flight = frame_end_i && head_paired_i && (frame_end_line_o < head_lines_i) &&
-                         (slot_reads_q[cut_slot] != '0);
+  assign cut_in_flight = frame_end_i && !ahead_i && frame_paired_i &&
+                         (frame_end_line_o < frame_lines_i) && (slot_reads_q[cut_slot] != '0);
+
+  logic own_geometry;
+  assign own_geometry = (height_q == cfg_i.height) && (line_beats_q == 13'(cfg_i.width >> 1));
 
   `INU_ASSERT(cut_frees_no_slot_in_flight, !cut_in_flight)
+  `INU_ASSERT(geometry_of_own_frame,
+              ((state_q inside {RD_DECIDE, RD_ISSUE}) && (cfg_ctx_i == ctx_q)) |-> own_geometry)
   `INU_ASSERT(return_frees_no_slot_in_flight, !(ret_o && (slot_reads_q[tag_seq[SeqW-2:0]] != 5'd1)))
 `endif
   `INU_ASSERT(desc_no_underflow, !(desc_pop_i && !desc_valid_o))
   `INU_ASSERT(lng_no_underflow, !(lng_pop_i && !lng_valid_o))
-  `INU_ASSERT(no_decide_without_head, !((state_q == RD_DECIDE) && !head_valid_i))
-  `INU_ASSERT(size_of_head, (state_q == RD_SIZE) |-> cfg_ready)
+  `INU_ASSERT(no_decide_without_frame, !((state_q == RD_DECIDE) && !frame_valid_i))
+  `INU_ASSERT(size_of_frame, (state_q == RD_SIZE) |-> cfg_ready)
   `INU_ASSERT(frame_at_queue_head,
-              (state_q inside {RD_IDLE, RD_SIZE}) || (head_valid_i && (head_ctx_i == ctx_q)))
+              (state_q == RD_IDLE) || (frame_valid_i && (frame_ctx_i == ctx_q)))
+  `INU_ASSERT(ahead_inside_join_frame, ahead_i |-> join_busy_i)
+  `INU_ASSERT(join_descriptors_only, !(desc_pop_i && ahead_i && (desc_rd_q == desc_bound_q)))
+  `INU_ASSERT(fetch_within_join_frame, !ahead_i || (PosW'(bound_q - rd_q) <= reserved))
+  `INU_ASSERT(desc_no_overrun, desc_count <= DescW'(DescN))
 
 endmodule

@@ -835,6 +835,23 @@ module tb_inu_stg;
     end
   end
 
+  // READER AHEAD OF THE JOIN
+  int reads_before_end;  // lines read for the frame after the join's
+  int ends_ahead;  // frame ends at the join with the reader on the next frame
+  int cuts_ahead;  // of these, frames cut short
+  int widths_ahead;  // of these, frames whose next frame has another width
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.reader_ahead) begin
+      if (u_dut.read_start) reads_before_end++;
+      if (u_dut.frame_end) begin
+        ends_ahead++;
+        if (u_dut.u_join.row_q != u_dut.u_join.last_row_q) cuts_ahead++;
+        if (u_dut.u_rd.line_beats_q != u_dut.u_rd.join_beats_q) widths_ahead++;
+      end
+    end
+  end
+
   // RING ERROR EVENTS
   int ring_err_events;
   always @(posedge clk_i) begin
@@ -1079,9 +1096,10 @@ module tb_inu_stg;
         lat_max = 200;
       end
 
-      // The ring fills while the reader waits for its next frame. The output is held until a
-      // 128-line long frame has been written and answered, so the reader starts that frame with
-      // every slot in use and the free pointer on its first line.
+      // The ring fills while the reader waits for its next frame. The output is held in the
+      // first frame, the reader reads the second one ahead of the join and then waits, and a
+      // 128-line long frame is written and answered meanwhile, so the reader starts that frame
+      // with every slot in use and the free pointer on its first line.
       new_scenario();
       p_idle = 0;
       p_ready = 100;
@@ -1089,8 +1107,9 @@ module tb_inu_stg;
       lat_min = 20;
       lat_max = 60;
       add_unit(1, 1, 0, 32, 4);
+      add_unit(1, 1, 0, 32, 4);
       add_unit(1, 1, 64, 32, 128);
-      stall_out_unit  = 1;
+      stall_out_unit  = 2;
       stall_out_extra = 1000;
       stall_out_end   = 0;
       ring_full_seen  = 0;
@@ -1459,6 +1478,44 @@ module tb_inu_stg;
       end
       wait_ring_empty("geometry_behind_absent");
       p_idle  = 20;
+      lat_min = 20;
+      lat_max = 60;
+
+      // The reader starts the next frame while the join finishes the frame before, which the
+      // slow output keeps behind the input. Widths and heights change on every frame, one frame
+      // is cut short and one has no long exposure.
+      new_scenario();
+      p_idle = 0;
+      p_ready = 35;
+      p_mem_ready = 100;
+      lat_min = 400;
+      lat_max = 450;
+      add_unit(1, 1, 2, 32, 8);
+      add_unit(1, 1, 2, 64, 10);
+      add_unit(1, 1, 1, 48, 6);
+      u_lines_s[2] = 4;
+      add_unit(1, 1, 2, 24, 9);
+      add_unit(0, 1, 0, 32, 6);
+      add_unit(1, 1, 2, 96, 8);
+      add_unit(1, 1, 0, 32, 8);
+      add_unit(1, 1, 3, 40, 12);
+      add_unit(1, 1, 4, 85, 8);
+      add_unit(1, 1, 4, 85, 8);
+      add_unit(1, 1, 2, 42, 8);
+      reads_before_end = 0;
+      ends_ahead = 0;
+      cuts_ahead = 0;
+      widths_ahead = 0;
+      run_units("reader_ahead_of_join");
+      $display(
+          "reader_ahead_of_join: %0d lines read ahead of the join, %0d frame ends with the reader ahead, %0d of them cut, %0d with another width behind",
+          reads_before_end, ends_ahead, cuts_ahead, widths_ahead);
+      if (reads_before_end == 0 || ends_ahead < 4 || cuts_ahead == 0 || widths_ahead < 3) begin
+        fail("reader_ahead_of_join: the reader did not go ahead of the join in every way");
+      end
+      wait_ring_empty("reader_ahead_of_join");
+      p_idle  = 20;
+      p_ready = 60;
       lat_min = 20;
       lat_max = 60;
 
