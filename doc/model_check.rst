@@ -23,19 +23,19 @@ Models
    * - ``stg_ring.m``
      - 2 slots, 2 lines a frame, 2 bursts a line, 2 long-frame entries, 1 short-frame entry, read FIFO of 2 bursts, 2 writes in flight
      - 846,013
-     - 13 s
+     - 16 s
    * - ``tnr_ref.m``
      - 2 rows of 1 burst, buffers A and B, row offset -1, 0 or +1, read FIFO of 2 bursts, 2 writes in flight
      - 22,968
      - under 1 s
    * - ``stg_pipe.m``
      - 2 slots, 2 lines a frame, 2 bursts a line, 2 contexts, 2 short frames waiting, read FIFO of 2 bursts, 4 read tags, 2 descriptors, 2 write bursts held by the writer
-     - 509,502
-     - 168 s
+     - 966,816
+     - 214 s
 
-States and run times are from ``make model`` on 4 threads. ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took about 370 s on a shared machine while other builds ran, 168 s of it in ``stg_pipe.m``. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
+States and run times are from ``make model`` on 2 threads (``THREADS=2``). ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took 282 s on a shared machine while other builds ran, 214 s of it in ``stg_pipe.m``. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
 
-Outside ``make model``, we ran the pipeline model once at 3 slots (a sequence of 6). It passed with 2,266,990 states in 911 s, so the target uses 2 slots, where a frame of two lines already fills the ring. With the release marks and no restriction on context reuse, the 3-slot run passed again with 2,173,674 states in 815 s on 2 threads.
+Outside ``make model``, we ran the pipeline model once at 3 slots (a sequence of 6). It passed with 2,266,990 states in 911 s, so the target uses 2 slots, where a frame of two lines already fills the ring. With the release marks and no restriction on context reuse, the 3-slot run passed again with 2,173,674 states in 815 s on 2 threads. Both 3-slot runs were made before the reader could move on ahead of the join, and the present model has not been run at 3 slots.
 
 We also ran the ring model once at 3 slots, outside ``make model``. It passed with 13.9 million states in 256 s, which is too close to the time limit for ``make model``, so the target uses 2 slots. Two slots still wrap the ring within one frame of two lines, so a slot is reused while the frame before it is being read.
 
@@ -71,6 +71,7 @@ Ring reader pipeline
 - the short-frame queue;
 - the slot table with its bad, freeable, first-line and released bits, and the allocation and free pointers with their wrap bit, the free pointer passing one freed slot a cycle and carrying a release on to the next frame;
 - the reader's state machine (three cycles at a frame start, decide, issue, done), its line and burst counters, the request register, the tag FIFO with its last-burst flags, the cut that sets the flag of the newest tag, the read FIFO positions and the descriptor queue;
+- the reader's move to the frame behind the join's once the join has started its own, with the count of bursts and descriptors of that frame, which a frame end at the join keeps while it drops those of the ended frame;
 - the join's frame, line and burst state, with its line held until the next marker.
 
 The writer and the memory are cut down to what the reader sees. A line takes a slot, its bursts join a write queue in order, and a line that is aborted or killed by its frame's release closes with its bad bit set and a last burst. Ring writes are answered in order at any later cycle, which moves the write-response pointer. Ring reads share ID 0, so their data return in request order, each burst at any cycle after the memory has taken it. The read FIFO positions are kept as their two differences (reserved but not filled, filled but not fetched), and the fetch position moves when the join takes a burst. The state is rotated after each cycle so that the free pointer sits at slot 0, because the ring behaves the same under a rotation, and fields that nothing reads are undefined.
@@ -87,7 +88,9 @@ The checks are:
    * - Order
      - A line is read only when it is closed, not bad and answered, and only while it is in use. No read burst is issued while a write of its slot is queued. A line is read at most once for each allocation of its slot.
    * - Data
-     - Every burst that the join takes belongs to the line the join is on.
+     - Every burst that the join takes belongs to the line the join is on, and the join never reaches the bursts or descriptors of the frame that the reader has moved on to.
+   * - Settings
+     - The reader is on the frame behind the join's only while the join has started its own frame, so the shared select names the join's frame whenever the join takes its geometry.
    * - Tables
      - The read FIFO is never reserved past its size, there is one tag for every burst in flight, the short-frame and descriptor queues never overflow, and no slot is marked released twice.
    * - Progress
@@ -102,11 +105,12 @@ The model restricts its inputs in two ways:
 
 A context is handed out as the design does it: once its frame has left the join, and at once when its long frame is released without a short partner. Nothing holds a context back for the slots of its earlier frame.
 
-Three deliberate test faults are applied by ``make model`` to copies of ``stg_pipe.m`` (``build/model/stg_pipe_cut.m``, ``stg_pipe_wrap.m`` and ``stg_pipe_norel.m``), and each copy must fail with its own report:
+Four deliberate test faults are applied by ``make model`` to copies of ``stg_pipe.m`` (``build/model/stg_pipe_cut.m``, ``stg_pipe_wrap.m``, ``stg_pipe_norel.m`` and ``stg_pipe_ahead.m``), and each copy must fail with its own report:
 
 - ``stg_pipe_cut``: a line cut while half read frees its slot at the cut instead of when its last issued burst returns, as the RTL did before it was fixed. It is caught as a slot freed with a read in flight, in 11 cycles.
 - ``stg_pipe_wrap``: the reader takes a line as answered only when the write-response pointer is less than half the sequence past it, as the RTL did before the fix below. It is caught as a deadlock, in 7 cycles and a drain.
 - ``stg_pipe_norel``: a long frame released without a partner marks none of its slots, so they are never freed. It is caught as a deadlock, in 4 cycles and a drain.
+- ``stg_pipe_ahead``: the reader moves on to the next frame without waiting for the join to start its own, so the select would name the next frame while the join waits to take its geometry. It is caught by the settings invariant.
 
 Reference buffers
 -----------------
@@ -136,7 +140,7 @@ What the models leave out
 In the ring reader pipeline:
 
 - Write and read errors. A write error sets the bad bit of its line like an abort, which the model covers, but not at the same cycle.
-- The word-level fetch, stage and unpack between the read FIFO and the join. In the RTL the fetch runs a few words ahead of the join.
+- The word-level fetch, stage and unpack between the read FIFO and the join. In the RTL the fetch runs a few words ahead of the join, and while the reader is ahead a few words into the next frame's first burst, which a frame end fetches again.
 - The writer's packer and burst buffer, and the arbitration in ``inu_mem``.
 - The third context, the frame geometry (every frame has 2 lines of 2 bursts), and the timing rules of pairing. Any unpaired latest frame can be paired or released at any cycle.
 - The short FIFO. The join decides at any cycle whether the next marker starts a line or a frame.
@@ -153,7 +157,7 @@ In the message models:
 Counterexamples
 ---------------
 
-The ring reader pipeline found two faults in the RTL. The reader took a line as answered when the write-response pointer was 1 to 127 lines past it, the upper half of the 8-bit distance being read as behind. With every one of the 128 slots in use and answered, the pointer is 128 lines past the oldest line. A reader that then starts a frame whose first line is the oldest in the ring (the frame before it still held at the join, so the ring filled meanwhile) waits for ever, and the join and the output with it. The model showed it in 7 cycles at 2 slots. The ``ring_full_start`` case of the ``inu_stg`` unit testbench holds the output until a 128-line long frame at stagger 64 has been written and answered behind a 4-line frame. It hung on the old RTL and passes since ``inu_stg_queue`` takes 1 to 128 lines as answered.
+The ring reader pipeline found two faults in the RTL. The reader took a line as answered when the write-response pointer was 1 to 127 lines past it, the upper half of the 8-bit distance being read as behind. With every one of the 128 slots in use and answered, the pointer is 128 lines past the oldest line. A reader that then starts a frame whose first line is the oldest in the ring (the frame before it still held at the join, so the ring filled meanwhile) waits for ever, and the join and the output with it. The model showed it in 7 cycles at 2 slots. The ``ring_full_start`` case of the ``inu_stg`` unit testbench holds the output in a 4-line frame while the reader reads the next 4-line frame ahead of the join and then waits, until a 128-line long frame at stagger 64 has been written and answered. It passes since ``inu_stg_queue`` takes 1 to 128 lines as answered.
 
 The second fault lost a release. The queue kept one release range per context and walked it one slot a cycle, the walks of several contexts going lowest context first. A long frame released without a partner frees its context at once, so the context could be taken by a new long frame and released again while its first walk still waited, and the new range overwrote the rest of the first. Those slots were never freed and the ring stayed full until reset. With the restriction on context reuse removed, the model reached the queue's assertion against it in four cycles. The queue now marks the first slot of each released range in the slot table, where no later release can overwrite it, and the model passes without the restriction. The ``release_reuse`` case of the ``inu_stg`` unit testbench releases a 120-line long frame on context 0 and then three one-line long frames without a partner, on contexts 1, 2 and 1, within about 80 cycles, while context 0 goes to a short frame without a long one. On the old RTL the queue's assertion ``release_not_stacked`` fires, and with that assertion removed 13 slots are never freed. It passes on the current RTL.
 

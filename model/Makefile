@@ -14,10 +14,11 @@ MODELS := stg_ring tnr_ref stg_pipe
 # Deliberate test faults, each applied by one sed to a copy of its model, and the report that
 # the copy must fail with (any error where none is given).
 FAULTS := stg_ring_fault1 stg_ring_fault2 tnr_ref_fault1 tnr_ref_fault2 stg_pipe_cut stg_pipe_wrap \
-          stg_pipe_norel
+          stg_pipe_norel stg_pipe_ahead
 EXPECT_stg_pipe_cut := slot freed with a read in flight
 EXPECT_stg_pipe_wrap := deadlock
 EXPECT_stg_pipe_norel := deadlock
+EXPECT_stg_pipe_ahead := reader ahead only while the join holds
 
 # The pipeline model checks progress by its drain rule, which ends in a state that only
 # repeats itself when the drain stops short, so it needs stuttering detection.
@@ -67,6 +68,11 @@ $(OUT)/stg_pipe_wrap.m: stg_pipe.m | $(OUT)
 # a long frame released without a partner frees none of its slots
 $(OUT)/stg_pipe_norel.m: stg_pipe.m | $(OUT)
 	sed 's/^\( *\)lat_rel := lng\[latest\]\.lines > 0;$$/\1lat_rel := false;/' $< > $@
+	! cmp -s $< $@
+
+# the reader moves on to the next frame before the join has started its own
+$(OUT)/stg_pipe_ahead.m: stg_pipe.m | $(OUT)
+	sed 's/^      if !ahead \& j_frame then$$/      if !ahead then/' $< > $@
 	! cmp -s $< $@
 
 $(OUT)/%.c: $(OUT)/%.m

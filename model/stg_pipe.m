@@ -85,6 +85,9 @@ var
   done_q: seq_t;
 
   -- ring reader
+  ahead: boolean;                            -- reader on the frame after the join's
+  lead: inflight_t;                          -- bursts reserved for that frame
+  desc_lead: dcount_t;                       -- descriptors of that frame
   st: rd_state_e;
   line_q: lines_t;
   burst_q: bcount_t;
@@ -236,6 +239,10 @@ begin
   if st != RD_ISSUE then
     undefine burst_q;
     undefine seq_q;
+  end;
+  if !ahead then
+    undefine lead;
+    undefine desc_lead;
   end;
   if !j_frame then
     undefine j_paired;
@@ -399,6 +406,9 @@ begin
   undefine wq;
   wq_count := 0;
   done_q := 0;
+  ahead := false;
+  undefine lead;
+  undefine desc_lead;
   st := RD_IDLE;
   line_q := 0;
   undefine burst_q;
@@ -464,7 +474,12 @@ var
   hc: ctx_t;
   head_first: seq_t;
   head_lines: lines_t;
-  head_closed: boolean;
+  r_valid: boolean;
+  r_paired: boolean;
+  rc: ctx_t;
+  r_first: seq_t;
+  r_lines: lines_t;
+  r_closed: boolean;
   slot_avail: boolean;
 
   -- join
@@ -480,6 +495,8 @@ var
   -- reader
   cut_partial: boolean;
   frame_end_line: lines_t;
+  next_frame: boolean;
+  k: 0..FIFO;
   look_seq: seq_t;
   look_bad: boolean;
   look_closed: boolean;
@@ -542,7 +559,18 @@ begin
     hc := sfq[0].ctx;
     head_first := lng[hc].first;
     head_lines := lng[hc].lines;
-    head_closed := lng[hc].closed;
+  end;
+  -- The reader works on the head, or on the entry behind it while it is ahead.
+  r_valid := sfq_count > (ahead ? 1 : 0);
+  r_paired := false;
+  if r_valid then
+    r_paired := sfq[ahead ? 1 : 0].paired;
+  end;
+  if r_paired then
+    rc := sfq[ahead ? 1 : 0].ctx;
+    r_first := lng[rc].first;
+    r_lines := lng[rc].lines;
+    r_closed := lng[rc].closed;
   end;
   slot_avail := used() < SLOTS;
 
@@ -589,17 +617,18 @@ begin
   end;
 
   -- READER
+  -- A reader that is ahead has decided every line of the ended frame.
   cut_partial := false;
-  if end_frame & st = RD_ISSUE then
+  if end_frame & !ahead & st = RD_ISSUE then
     cut_partial := burst_q != 0 & tag_count > 0;
   end;
   frame_end_line := line_q + (cut_partial ? 1 : 0);
 
   in_ring := false;
-  if st = RD_DECIDE & head_paired then
-    in_ring := line_q < head_lines;
+  if st = RD_DECIDE & r_paired then
+    in_ring := line_q < r_lines;
     if in_ring then
-      look_seq := sadd(head_first, line_q);
+      look_seq := sadd(r_first, line_q);
       look_bad := bad[idx(look_seq)];
       look_closed := true;
       if line_open then
@@ -624,14 +653,17 @@ begin
   read_start := false;
   load := false;
   load_last := false;
-  if end_frame then
+  next_frame := false;
+  if end_frame & !ahead then
     st_d := RD_IDLE;
     line_d := 0;
   else
     switch st
     case RD_IDLE:
-      if head_valid & head_paired then
+      if r_paired then
         st_d := RD_SIZE;
+      elsif r_valid then
+        st_d := RD_DONE;
       end;
     case RD_SIZE:
       st_d := RD_BURSTS;
@@ -639,7 +671,7 @@ begin
       line_d := 0;
       st_d := RD_DECIDE;
     case RD_DECIDE:
-      assert head_paired "reader decides without a head frame";
+      assert r_paired "reader decides without a paired frame";
       if line_q = HEIGHT then
         st_d := RD_DONE;
       elsif desc_room then
@@ -655,7 +687,7 @@ begin
             burst_d := 0;
             st_d := RD_ISSUE;
           end;
-        elsif head_closed then
+        elsif r_closed then
           desc_push := true;
           desc_absent := true;
           line_d := line_q + 1;
@@ -672,6 +704,12 @@ begin
         end;
       end;
     case RD_DONE:
+      -- the join holds its own geometry once it has started its frame
+      if !ahead & j_frame then
+        next_frame := true;
+        st_d := RD_IDLE;
+        line_d := 0;
+      end;
     endswitch;
   end;
 
@@ -785,7 +823,7 @@ begin
   if end_frame & head_paired then
     lng_d[hc].closed := true;
     lng_d[hc].released := true;
-    if frame_end_line < lng[hc].lines then
+    if !ahead & frame_end_line < lng[hc].lines then
       end_rel := true;
       end_rel_seq := sadd(lng[hc].first, frame_end_line);
     end;
@@ -937,7 +975,21 @@ begin
     tags[tag_count].last := load_last;
     tag_count := tag_count + 1;
   end;
-  if end_frame then
+  if end_frame & ahead then
+    -- the bursts reserved before the reader went ahead belong to the ended frame
+    inflight := inflight + (load ? 1 : 0) - (fill_done ? 1 : 0);
+    ready := ready + (fill_done ? 1 : 0);
+    lead := lead + (load ? 1 : 0);
+    k := inflight + ready - lead;
+    for i: fidx_t do
+      if i + k < ready then
+        fifo_seq[i] := fifo_seq[i + k];
+      else
+        undefine fifo_seq[i];
+      end;
+    end;
+    ready := ready - k;
+  elsif end_frame then
     -- everything reserved belongs to the ended frame
     inflight := inflight - (fill_done ? 1 : 0);
     ready := -inflight;
@@ -954,10 +1006,29 @@ begin
       ready := ready - 1;
       undefine fifo_seq[FIFO - 1];
     end;
+    if ahead & load then
+      lead := lead + 1;
+    end;
+  end;
+  if next_frame then
+    lead := 0;
   end;
 
   -- DESCRIPTORS
-  if end_frame then
+  if end_frame & ahead then
+    -- the descriptors pushed before the reader went ahead belong to the ended frame
+    if desc_push then
+      desc[desc_count] := desc_absent;
+      desc_count := desc_count + 1;
+      desc_lead := desc_lead + 1;
+    end;
+    for i: didx_t do
+      if i + desc_count - desc_lead < desc_count then
+        desc[i] := desc[i + desc_count - desc_lead];
+      end;
+    end;
+    desc_count := desc_lead;
+  elsif end_frame then
     desc_count := 0;
   else
     if take_desc & j_paired then
@@ -972,13 +1043,20 @@ begin
     if desc_push then
       desc[desc_count] := desc_absent;
       desc_count := desc_count + 1;
+      if ahead then
+        desc_lead := desc_lead + 1;
+      end;
     end;
+  end;
+  if next_frame then
+    desc_lead := 0;
   end;
 
   -- READER REGISTERS
   if read_start then
     seq_q := look_seq;
   end;
+  ahead := (ahead | next_frame) & !end_frame;
   st := st_d;
   line_q := line_d;
   if st_d = RD_ISSUE then
@@ -1039,3 +1117,10 @@ invariant "read FIFO not overrun"
 
 invariant "one read tag a burst in flight"
   tag_count = inflight;
+
+-- The shared select names the reader's frame, and the join takes its geometry at its start.
+invariant "reader ahead only while the join holds its frame's geometry"
+  !ahead | (j_frame & sfq_count > 0);
+
+invariant "join takes no burst or descriptor of the reader's frame"
+  !ahead | (inflight + ready >= lead & desc_count >= desc_lead);
