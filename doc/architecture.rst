@@ -143,7 +143,7 @@ A consumer points its select at a frame's context when that frame's first beat i
 
 ``inu_rx`` conditioning drains. Its input stage reads the black and clip levels and the next stage reads the knots, and a beat leaves either stage only when the struct shows its context. The select names the oldest beat that still reads settings, so a new frame's first beat waits in the input stage for two cycles while the last beat of the previous frame leaves the knot stage.
 
-The ring reader and the join of ``inu_stg`` read the geometry once, at the frame's start, into registers. Both work on the frame at the head of the short-frame queue, so they share one select, which follows that head one cycle ahead, and a frame start waits at most one cycle for its struct. The head moves on only when the join ends its frame, and the reader waits for that end after a frame's last line (Stagger ring), so the select never names a frame beyond the one that the join finishes. The reader has nothing to read for a frame without a long exposure, but it still cannot pass that frame before the join has ended it, and neither unit needs a copy of the select.
+The ring reader and the join of ``inu_stg`` read the geometry once, at the frame's start, into registers, and share one select. The join works on the frame at the head of the short-frame queue. The reader works on the same frame, or on the one behind it once it has decided every line of the head frame and the join has started that frame (Stagger ring). The select follows the reader's frame one cycle ahead, so a frame start waits at most one cycle for its struct. While the join waits to start a frame, the reader is on that frame too, so the select names it, and the join never takes the geometry of another frame. Neither unit needs a copy of the select.
 
 ``inu_mrg`` takes a second select for the ghost table, which its blend reads 17 registers behind the input, because the select costs four flip-flops where a copy would cost 144 and a drain about 17 cycles at every frame start. Its early fields are kept once, for stages 1 to 3, and a frame's first beat passes two front registers while they arrive, so it waits only behind a previous frame still in those stages, for at most two cycles. ``inu_stat`` never holds a beat, because it points its select at a start of frame as that beat passes the tap and reads settings in its second register, or already in its first for the later beats of the frame.
 
@@ -293,9 +293,9 @@ Stagger ring
 
 Long lines are packed at ``IN_BITS`` a pixel into bursts, each line from a burst boundary, in 128 slots of a fixed pitch derived from ``MAX_WIDTH`` and ``IN_BITS``. Every slot has a bad bit (line absent: short, aborted or failed write). The long-frame queue has one entry per context, holding the first slot, the lines written, whether the frame is closed, its context and whether it is paired. A second queue holds the short frames in arrival order, each naming its long entry or none.
 
-The ring reader reads the lines of the paired frame at the head of the short-frame queue, in order, each line once, skipping bad lines. A read burst is requested only after the write response of that burst, and only when the read FIFO has room for it. A slot is freed when its last read burst has returned, or when it is skipped or released. Slots are freed in order, so a free pointer that only advances keeps the ring simple.
+The ring reader reads the lines of each paired frame in the order of the short-frame queue, each line once, skipping bad lines. A read burst is requested only after the write response of that burst, and only when the read FIFO has room for it. A slot is freed when its last read burst has returned, or when it is skipped or released. Slots are freed in order, so a free pointer that only advances keeps the ring simple.
 
-The reader works on one line at a time. At the start of each frame it waits until its struct shows the head frame's context, spends three cycles on the frame's geometry, then decides the lines in order. After the last line it waits until the join ends the frame, so the first long beat of the next frame reaches the join one memory round trip after that end at the earliest. The lines are decided as follows:
+The reader works on one line at a time. At the start of each frame it waits until its struct shows the frame's context, spends three cycles on the frame's geometry, then decides the lines in order. A frame without a long exposure has no lines to decide. After the last line the reader moves on to the next frame in the queue as soon as the join has started the frame before, so it reads the next frame's first lines while the join finishes the frame before, and their beats are in the read FIFO when that frame ends. The reader is never more than one frame ahead of the join. The lines are decided as follows:
 
 - A closed line with its bad bit set is skipped, and its slot is freed at once, even while some of its writes are still in flight.
 - A line beyond the lines written is absent once its long frame is closed, and the reader waits until then.
@@ -304,6 +304,8 @@ The reader works on one line at a time. At the start of each frame it waits unti
 The writer keeps a write-response pointer, the sequence number (slot index and a wrap bit, 8 bits for 128 slots) just past the last line whose last burst has been answered. A line is answered when this pointer is 1 to 128 lines past it. The value 128 occurs when every slot is in use and every line has been answered, and the reader must then still read the oldest line.
 
 Each decision pushes a descriptor for the join, and the reader stalls while 16 descriptors wait. Read bursts leave through one request register, only while the read FIFO has room for a burst counted from both its fetch and its fill positions, and each burst pushes a tag (slot and context) with a last-burst flag. When the data of a flagged burst have returned, its slot is marked free. When the frame ends at the join while a line is half read, the flag of the newest tag is set, no further burst of that line is issued, and the release starts at the next line.
+
+When the reader moves on to the next frame, it records the read FIFO position and the descriptor position where that frame starts, and it keeps the line length of the frame before for the unpacker. A frame end at the join then drops the descriptors and read FIFO data of the ended frame only, up to those positions, and the fetch starts again at the first burst of the next frame. The fetch can run a few words into that burst before the end, but never through it, because the unpacker stalls on a beat that the join does not take. A frame that the join cuts short while the reader is ahead has no unread line, because the reader had decided every line before it moved on.
 
 A freed slot is marked in a table and the free pointer passes marked slots in order, one a cycle. A release marks only the first slot of its range, in a second table, and a third table flags the first line of every frame. The free pointer passes a slot marked as released and every following slot up to the first line of the next frame, one a cycle. Each release thus keeps its range in the slots themselves, so it is never lost when its context is taken again at once, and a range of no lines marks nothing. A released frame takes no further line, so its range always ends where the next frame begins.
 

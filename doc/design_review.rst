@@ -185,7 +185,7 @@ We reviewed the settings distribution (architecture note, Settings distribution)
    * - U8. A consumer that accepts the first beat once its own select names the beat's context. The beat appears in cycle c and the consumer's select shows f+1 in c+1, but the select register of ``inu_csr`` loads only at the end of c+1, so the beat taken in c+1 uses f's struct (``RATIO`` changed on every frame scales f+1's first beat by f's ratio).
      - medium
      - The consumer waits until a copy of its select delayed by one cycle names the context, which is the register that ``inu_csr`` holds. The architecture note gives the wait as two cycles from the beat's arrival.
-     - ``regs_b2b`` (``RATIO`` and other settings changed on every frame, compared exactly), and the assertions of each consumer that the stage reading its struct holds a beat of the context named by the select register of ``inu_csr`` (``frame_settings_stage1`` to ``3`` and ``ghost_table_of_own_context`` in ``inu_mrg``, ``settings_of_frame`` in ``inu_snr``, ``select_names_frame`` in ``inu_tnr``, ``beat_settings_own`` and ``pixel_settings_own`` in ``inu_stat``, ``select_one_ahead`` in the ring reader). The ``inu_rx`` conditioning and the join have no such assertion.
+     - ``regs_b2b`` (``RATIO`` and other settings changed on every frame, compared exactly), and the assertions of each consumer that the stage reading its struct holds a beat of the context named by the select register of ``inu_csr`` (``frame_settings_stage1`` to ``3`` and ``ghost_table_of_own_context`` in ``inu_mrg``, ``settings_of_frame`` in ``inu_snr``, ``select_names_frame`` in ``inu_tnr``, ``beat_settings_own`` and ``pixel_settings_own`` in ``inu_stat``, ``geometry_of_own_frame`` in the ring reader and the join). The ``inu_rx`` conditioning has no such assertion.
    * - U9. The reset value of the select registers is not given. After a reset in mid-frame the first frame can take context 0, and a consumer whose select already names 0 does not wait (U3). The struct then relies on the register of ``inu_csr`` showing 0 in the first cycle after reset, which a register without reset, or one loaded only on a change, does not.
      - low
      - Both select registers of every consumer reset to 0, so that the structs show the defaults of context 0 from the first cycle after reset.
@@ -226,8 +226,8 @@ A further review took the fix of V1 and V2, two entries kept for starts of frame
      - ``two_sof_in_stall`` in the ``inu_stg`` unit testbench: a frame fills the FIFO in an output stall, and two paired short starts of frame arrive in the same stall and must both find room, then exact frames. It failed with one kept entry, with the V1 fix in place (the second start of frame refused and every later frame joined with the long lines and context of the frame before). Assertion ``sof_finds_room`` of ``inu_stg``. ``stall_overflow``, ``sfifo_peak_full`` and ``sfifo_full_2686_13_37`` pass with the new limit. At the top level ``overflow_two_sof_stall`` (the output held from short line 5 of f-1 until just after the short start of frame of f+1) and ``enable_clear_cut_sfifo_full`` (1280 build, a discarded and a paired short start of frame in the second of two stalls) failed before the fix with the outcome of V1 and pass after it.
    * - V3. The ring reader two frames ahead of the join. Stagger 0, line pairs of 150 cycles, read latency 450 cycles. Frame f is 64x8. Its long line 7 ends about 1,080 cycles after its long start of frame. Frame f+1 is a short frame without a long frame, 64x8, which starts at cycle 1,130 and takes a new context with the committed settings. Firmware then writes ``WIDTH`` 128, ``HEIGHT`` 10 and ``APPLY``, and the long start of frame of f+2 at cycle 1,300 commits them. Its first long line shares the port with f+1, which ends at about cycle 1,450, and the short start of frame of f+2 pairs at about cycle 1,460. The reader has issued the last burst of f and passes f+1 without a read, because that frame needs no write response and no room in the read FIFO, and its eight descriptors fit beside the one of f. It starts f+2 at about cycle 1,460, or a few cycles after the last burst of f if that burst waits longer for its write response, and the shared select names the context of f+2. The join ends f 450 cycles or more after that burst, so at cycle 1,530 or later, and takes the geometry of f+1 from the struct, which shows 128 and 10. Each 32-beat line of f+1 is padded to 64 beats, the last beat of line 7 waits for the start of frame of f+2 because line 7 is not ``HEIGHT`` - 1, and f+1 leaves with lines of 128 pixels while every later unit takes ``WIDTH`` 64 from its context. With the widths the other way round the join finds 64-beat lines where it expects 32 beats. Nothing in the notes limits the reader's lead to one frame. A frame that needs reads cannot be passed this way, because eight lines of one burst do not fit in the read FIFO beside the burst that the join still reads.
      - high
-     - No fault in the RTL, which is stricter than the proposal. The reader works only on the frame at the head of the short-frame queue, that head moves only when the join ends its frame, and after a frame's last line the reader waits for that end, so the select never names a frame beyond the one that the join finishes and no second select is needed. The join latches its geometry from the shared select at the frame's start, so the fault would be real with a reader that went on. The architecture note (Settings distribution and Stagger ring) now states the wait.
-     - ``geometry_behind_absent`` in the ``inu_stg`` unit testbench: the case of the review at stagger 0 and a latency of about 450 cycles, 64x8, then a 64x8 frame without a long exposure, then 128x10, and the same with the widths falling, compared exactly, with two frames queued behind the one that the join finishes at two frame ends. It passes on the RTL before and after this review. A copy of the RTL whose select followed the newest queued frame, without the wait for the struct and without ``select_one_ahead``, failed it (the frame without a long exposure padded to 64 beats a line). Assertions ``frame_at_queue_head`` of ``inu_stg_join`` and ``inu_stg_rd``, and ``select_one_ahead`` of ``inu_stg``. At the top level ``reader_ahead_widen`` and ``reader_ahead_narrow`` bring the timing of the case and pass, but cannot reach its scene, because the reader waits (known-issues list).
+     - No fault in the RTL. The reader is at most one frame ahead of the join, and it moves on to the frame behind the join's only after the join has started its frame and latched that frame's geometry. The shared select follows the reader's frame, so while the join waits to start a frame the select names that frame, and no second select is needed. The reader passes a frame without a long exposure as soon as the join has started it, and reads the next frame's lines while the join finishes the frame before. The architecture note (Settings distribution and Stagger ring) states the rule.
+     - ``geometry_behind_absent`` in the ``inu_stg`` unit testbench: the case of the review at stagger 0 and a latency of about 450 cycles, 64x8, then a 64x8 frame without a long exposure, then 128x10, and the same with the widths falling, compared exactly, with two frames queued behind the one that the join finishes at two frame ends. It passes on the RTL before and after this review. A copy of the RTL whose select followed the newest queued frame, without the wait for the struct and without the select assertion, failed it (the frame without a long exposure padded to 64 beats a line). ``reader_ahead_of_join`` in the same testbench has the reader read the next frame while the join finishes the frame before, with a new width and height on every frame, a frame without a long exposure and a frame cut short while the reader is ahead, compared exactly. Assertions ``frame_at_queue_head`` of ``inu_stg_join`` and ``inu_stg_rd``, ``geometry_of_own_frame`` of both, ``ahead_inside_join_frame``, ``join_descriptors_only`` and ``fetch_within_join_frame`` of ``inu_stg_rd``, and ``select_names_reader_frame`` of ``inu_stg``, on in every case, and the invariant of the ring reader pipeline model that the reader is ahead only while the join holds its frame's geometry. At the top level ``reader_ahead_widen`` and ``reader_ahead_narrow`` bring the timing of the case and pass.
    * - V4. A short start of frame that finds the long frame in progress at S to S + 2 lines after that long frame has already paired. Default build, ``WIDTH`` 3840, ``HEIGHT`` 8, stagger 2. Frame f - 1 has left the output, and the output is held from short line 2 of frame f (context a) as in V1, so the short FIFO reaches its fill limit of 3,838 and the rest of f is dropped. The long frame of f + 1 takes context b, its short start of frame pairs at 2 long lines and takes the first kept entry (3,839), and the rest of that line is dropped at the limit. The short exposure then restarts while the long frame holds 3 lines, so a short start of frame g cuts f + 1 after one line. The ingress rule (architecture note, Ingress and pairing) names the long frame in progress as the partner whenever it holds S to S + 2 lines and does not exclude one that has paired, and the Errors table gives the outcome without a partner only when no long frame holds S to S + 2 lines. Built from the notes, g pairs with the long frame of f + 1 in context b, takes the second kept entry (3,840), and leaves context c free. About five line pairs later the long start of frame of f + 2 takes c, its short start of frame pairs at 2 lines, and its beat finds all 3,840 entries taken, with the outcome of V1 until reset. The two-entry argument (interface note, Input stream) counts one context for every short frame that starts, which holds only if no two short frames share one. Sharing is a fault even without a stall. The end of frame of f + 1 frees b while g is still in the pipeline, the next grant rewrites b under g, and the join releases the long entry that g names when it ends f + 1.
      - high
      - Fixed in the notes, and the RTL already had the rule: ``inu_rx`` takes the long frame in progress as a partner only while it has none, and a short start of frame that finds it paired starts a frame of its own in a new context with the long exposure absent. The architecture note (Ingress and pairing) and the interface note (Configuration and shadowing) now state it. With it, g takes c in the case above, both starts of frame of f + 2 find no context and are discarded, and two kept entries suffice.

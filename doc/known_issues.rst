@@ -74,4 +74,3 @@ Weaknesses
 - Test fault 1 of the ring message model (a skipped bad line 0, then a frame cut while line 1 is half read) has no test of its own. ``cut_half_read`` of the ``inu_stg`` unit testbench cuts a frame while a line is half read, but skips no bad line before it (model check note, Counterexamples).
 - ``overflow_discarded_sof``, ``overflow_two_sof_stall`` and ``enable_clear_cut_sfifo_full`` bring a discarded and a paired, or two paired, short starts of frame into one output stall with the short FIFO full. In all three the discard comes from a clear ``ENABLE``. No top-level case discards such a start of frame for want of a context, and none brings three starts of frame into one stall, which the two entries kept for starts of frame rely on ``inu_rx`` to refuse (interface note, Input stream). Only the ``inu_stg`` unit testbench (``frame_end_leaves_sof_entry``, ``two_sof_in_stall``) runs them with an ingress model of its own, and the assertion ``sof_finds_room`` of ``inu_stg`` would show a short start of frame refused in any case.
 - No top-level case restarts a short exposure while its paired long frame still holds S to S + 2 lines, so the rule that a long frame pairs with one short frame only, on which the two short FIFO entries kept for starts of frame rest, is checked at the top level only by the assertion ``sof_finds_room`` of ``inu_stg`` (design review, Review of the frame end, the shared select and the partitions, V4).
-- The ring reader and the join share one select, so a reader that passed a short frame without a long frame and started the next frame before the join started the frame without it would give the join the next frame's geometry (design review, Review of the frame end, the shared select and the partitions, V3). The reader waits in the RTL for the join to end the frame before, and the assertions ``frame_at_queue_head`` of ``inu_stg_rd`` and ``inu_stg_join`` check it in every case. ``reader_ahead_widen`` and ``reader_ahead_narrow`` bring the timing of the review and pass, but they cannot reach its scene on this RTL, because of that wait. The first read of each later frame waited 82 to 1,065 cycles after its write response, in an AXI log of each case taken outside ``make test``.

@@ -79,6 +79,9 @@ Features and cases
    * - Geometry changed around a frame without a long exposure at stagger 0 and 1 µs latency, with two frames queued behind the one that the join finishes, widths rising and then falling
      - ``geometry_behind_absent`` in the ``inu_stg`` unit testbench
      -
+   * - Ring reader on the next frame while the join finishes the frame before, with a new geometry on every frame, a frame without a long exposure and a frame cut short meanwhile
+     - ``reader_ahead_of_join`` in the ``inu_stg`` unit testbench (it reaches the cover statements ``cover_read_ahead_of_join`` and ``cover_end_with_reader_ahead`` of ``inu_stg``), ``reader_ahead_widen``, ``reader_ahead_narrow``
+     -
    * - Ring full at the start of a frame, every slot answered
      - ``ring_full_start`` in the ``inu_stg`` unit testbench
      -

@@ -425,7 +425,7 @@ Each fault of the design review names the run that must cover it.
      - met
    * - U8. A consumer takes the first beat before the select register of ``inu_csr`` names its context.
      - ``regs_b2b`` and the select assertions of each consumer.
-     - met. The ``inu_rx`` conditioning and the join have no such assertion
+     - met. The ``inu_rx`` conditioning has no such assertion
    * - U9 and U10. Reset value of the select registers, and the reference buffer record as a copy of settings.
      - ``reset_mid_frame``, ``snr_weights_sparse``, ``make gls`` (reset check), ``comp_change``, ``width_change``, ``tnr_bypass``.
      - met
@@ -433,7 +433,7 @@ Each fault of the design review names the run that must cover it.
      - ``frame_end_leaves_sof_entry``, ``two_sof_in_stall`` and ``frame_end_waits_for_room`` in ``unit/stg``, assertions ``sof_finds_room``, ``end_leaves_kept_entries`` and ``end_waits_for_sof`` of ``inu_stg``, on in every case.
      - met in the unit test. No top-level case brings two short starts of frame into one stall
    * - V3. The ring reader passes a frame without a long exposure and the join takes that frame's geometry from the next frame's context.
-     - ``geometry_behind_absent`` in ``unit/stg``, assertions ``frame_at_queue_head`` of ``inu_stg_join`` and ``inu_stg_rd`` and ``select_one_ahead`` of ``inu_stg``.
+     - ``geometry_behind_absent`` and ``reader_ahead_of_join`` in ``unit/stg``, ``reader_ahead_widen`` and ``reader_ahead_narrow``, assertions ``frame_at_queue_head`` and ``geometry_of_own_frame`` of ``inu_stg_join`` and ``inu_stg_rd``, ``ahead_inside_join_frame`` of ``inu_stg_rd``, ``select_names_reader_frame`` of ``inu_stg``, and the ring reader pipeline model.
      - met. The RTL never had the fault
 
 Gaps
