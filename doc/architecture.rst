@@ -295,7 +295,7 @@ Long lines are packed at ``IN_BITS`` a pixel into bursts, each line from a burst
 
 The ring reader reads the lines of each paired frame in the order of the short-frame queue, each line once, skipping bad lines. A read burst is requested only after the write response of that burst, and only when the read FIFO has room for it. A slot is freed when its last read burst has returned, or when it is skipped or released. Slots are freed in order, so a free pointer that only advances keeps the ring simple.
 
-The reader works on one line at a time. At the start of each frame it waits until its struct shows the frame's context, spends three cycles on the frame's geometry, then decides the lines in order. A frame without a long exposure has no lines to decide. After the last line the reader moves on to the next frame in the queue as soon as the join has started the frame before, so it reads the next frame's first lines while the join finishes the frame before, and their beats are in the read FIFO when that frame ends. The reader is never more than one frame ahead of the join. The lines are decided as follows:
+The reader works on one line at a time. At the start of each frame it waits until its struct shows the frame's context, spends three cycles on the frame's geometry, then decides the lines in order. A frame without a long exposure has no lines to decide. After the last line of a frame the reader moves on to the next frame in the queue as soon as the join has started the frame it leaves, so it reads the next frame's first lines while the join is still finishing the earlier one. The reader is never more than one frame ahead of the join. A frame enters the queue at its short start of frame, so its first long beat reaches the join one memory round trip after that start of frame at the earliest, and the join waits only for the part of that round trip that comes after it has ended the frame before. The lines are decided as follows:
 
 - A closed line with its bad bit set is skipped, and its slot is freed at once, even while some of its writes are still in flight.
 - A line beyond the lines written is absent once its long frame is closed, and the reader waits until then.
