@@ -208,13 +208,23 @@ module inu_tnr_ctrl
       (prev_err_q || (prev_live_q && (ctx_err_i[prev_ctx_q] != '0)));
 
   // FIRST FRAME AFTER ENABLE
-  // Reset and every rise of ENABLE arm one mark, which the next frame to reach the filter takes.
-  // A frame that takes a context but never reaches the filter leaves it armed.
+  // A frame bypasses when a rise of ENABLE, or reset, lies between the grant of the frame before
+  // it at the filter and its own grant. Each context keeps from its grant whether a rise came
+  // after the grant of every other context and after that of the last frame to arrive. A frame
+  // that never arrives drops out of the comparison, and a grant in the cycle of a rise counts
+  // as after it.
   logic enable_q;
-  logic enable_mark_q;
-  logic enable_mark;
+  logic rise;
+  logic [CtxN-1:0] rise_since_grant_q;
+  logic rise_since_arrived_q;  // since the grant of the last frame to arrive
+  logic [CtxN-1:0] rise_before_grant_q;  // between that grant and the context's grant
+  logic [CtxN-1:0][CtxN-1:0] rise_between_q;  // [c][d]: between the grants of d and c
+  logic [CtxN-1:0] passed_q;  // a frame has arrived since the context's grant
+  logic first_after_enable;
 
-  assign enable_mark = enable_mark_q || (enable_i && !enable_q);
+  assign rise = enable_i && !enable_q;
+  assign first_after_enable = passed_q[head_ctx_i] ? rise_between_q[head_ctx_i][prev_ctx_q] :
+      rise_before_grant_q[head_ctx_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,7 +232,11 @@ module inu_tnr_ctrl
       grant_q <= 1'b0;
       grant_ctx_q <= '0;
       enable_q <= 1'b0;
-      enable_mark_q <= 1'b1;
+      rise_since_grant_q <= '1;
+      rise_since_arrived_q <= 1'b1;
+      rise_before_grant_q <= '0;
+      rise_between_q <= '0;
+      passed_q <= '0;
       after_enable_q <= 1'b0;
       prev_bad_q <= 1'b0;
       prev_valid_q <= 1'b0;
@@ -233,7 +247,6 @@ module inu_tnr_ctrl
       grant_q <= grant_i;
       grant_ctx_q <= grant_ctx_i;
       enable_q <= enable_i;
-      enable_mark_q <= enable_mark && !arrive;
       if (take && head_sof_i) begin
         arrived_q <= 1'b0;
       end else if (arrive) begin
@@ -249,9 +262,30 @@ module inu_tnr_ctrl
         prev_live_q <= 1'b0;
       end
 
+      // Grant of the cycle before
+      for (int c = 0; c < CtxN; c++) begin
+        if (grant_q && (grant_ctx_q == CtxW'(c))) begin
+          rise_since_grant_q[c] <= rise;
+          rise_before_grant_q[c] <= rise_since_arrived_q;
+          rise_between_q[c] <= rise_since_grant_q;
+          passed_q[c] <= arrive;
+        end else begin
+          rise_since_grant_q[c] <= rise_since_grant_q[c] || rise;
+          passed_q[c] <= passed_q[c] || arrive;
+          if (grant_q) begin
+            rise_between_q[c][grant_ctx_q] <= 1'b0;
+          end
+        end
+      end
+      if (arrive) begin
+        rise_since_arrived_q <= rise_since_grant_q[head_ctx_i] || rise;
+      end else if (rise) begin
+        rise_since_arrived_q <= 1'b1;
+      end
+
       // The arriving frame becomes the previous frame of the next one
       if (arrive) begin
-        after_enable_q <= enable_mark;
+        after_enable_q <= first_after_enable;
         prev_bad_q <= prev_bad_now;
         prev_valid_q <= 1'b1;
         prev_live_q <= 1'b1;
@@ -609,6 +643,9 @@ module inu_tnr_ctrl
   // A decision taken before the frame's arrival would read the marks of the frame before
   `INU_ASSERT(bypass_decided_after_arrival, (state_q == F_SETUP2) |-> arrived_q)
   `INU_ASSERT(running_context_not_granted, (state_q == F_RUN && grant_i) |-> (grant_ctx_i != ctx_q))
+  `INU_ASSERT(arriving_context_not_granted, arrive |-> !(grant_i && (grant_ctx_i == head_ctx_i)))
+  `INU_ASSERT(arriving_context_grant_done, arrive |-> !(grant_q && (grant_ctx_q == head_ctx_i)))
+  `INU_ASSERT(arriving_after_other_frame, (arrive && passed_q[head_ctx_i]) |-> prev_valid_q)
   `INU_ASSERT(read_write_buffers_differ, (state_q == F_RUN && reading_q) |-> (rbuf != wbuf_q))
   `INU_ASSERT(reads_only_written_buffer, (state_q == F_RUN && reading_q) |-> rb_q[rbuf].written)
   `INU_ASSERT(no_double_done, (done_set & done_pend_q) == '0)

@@ -325,10 +325,11 @@ module tb_tnr;
 
   // Grant of context c as inu_csr gives it: the context reads zero in the cycle after the grant
   // and records classes from the cycle after that
-  task automatic grant_context(input int c);
+  task automatic grant_context(input int c, input bit rise = 1'b0);
     in_valid  <= 1'b0;
     grant     <= 1'b1;
     grant_ctx <= CtxW'(c);
+    if (rise) enable <= 1'b1;
     @(posedge clk_i);
     grant      <= 1'b0;
     ctx_err[c] <= '0;
@@ -413,7 +414,13 @@ module tb_tnr;
           @(posedge clk_i);
         end
       end
-      grant_context(ctx);
+      // ENABLE cleared before the grant and set in its cycle
+      if (f_en[f] == 4) begin
+        in_valid <= 1'b0;
+        enable   <= 1'b0;
+        repeat (3) @(posedge clk_i);
+      end
+      grant_context(ctx, f_en[f] == 4);
       ctx_cfg[ctx] <= make_cfg(f);
       ctx_err[ctx] <= (f_bad[f] == 1) ? (ErrN'(1) << ERR_GEOM_S) : '0;
       ctx_frame[ctx] = f;

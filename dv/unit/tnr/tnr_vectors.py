@@ -142,22 +142,30 @@ def scenario(name):
     if name == "marks":
         # bad 2: the class is recorded once the frame has left and written its reference.
         # wait 2: the context of the frame before is granted again, with MISSING, to a frame that
-        # never reaches the filter. en 1: ENABLE cleared and set after the frame's grant, en 2: in
-        # the middle of the frame, en 3: twice after its grant.
+        # never reaches the filter. en 1: ENABLE cleared and set after the frame's grant and
+        # before its first beat, en 2: in the middle of the frame, en 3: twice after its grant,
+        # en 4: cleared before the frame's grant and set in the cycle of the grant.
         fr = [frame(64, 8), frame(64, 8), frame(64, 8, bad=2),
               frame(64, 8),                                   # bypass after the late class
               frame(64, 8, kind="moving"),
               frame(64, 8, wait=2),                           # filtered
               frame(64, 8, bad=2),
               frame(64, 8, wait=2),                           # bypass
-              frame(64, 8, en=1),                             # bypass
-              frame(64, 8, dx=2),
+              frame(64, 8, en=1),                             # granted before the rise: filtered
+              frame(64, 8, dx=2),                             # bypass
               frame(64, 8, en=2, wait=1),                     # filtered
               frame(64, 8),                                   # bypass
-              frame(64, 8, en=3),                             # bypass
-              frame(64, 8, dy=2),
-              frame(64, 8, en=1, wait=2),                     # bypass
-              frame(64, 8, kind="moving")]
+              frame(64, 8, en=3),                             # filtered
+              frame(64, 8, dy=2),                             # bypass
+              frame(64, 8, en=1, wait=2),                     # filtered, then a granted frame
+              frame(64, 8, kind="moving"),                    # that never arrives: bypass
+              frame(64, 8),                                   # the never-arrived context: filtered
+              frame(64, 8, en=1, kind="moving"),              # filtered
+              frame(64, 8, en=1),                             # granted between the rises: bypass
+              frame(64, 8, dx=-2),                            # granted after the second: bypass
+              frame(64, 8),
+              frame(64, 8, en=4),                             # granted in the cycle of the rise
+              frame(64, 8, dy=-2)]
         return fr, rerr, werr
     if name == "r1":
         # Small frames, DY = +64 and 0, write responses that lag
@@ -254,7 +262,10 @@ def run(sections, seed):
         bufs = [None, None]
         lastw = None
         prev_bad = False
-        armed = True  # the reset before the section arms the first frame after ENABLE
+        # Rises of ENABLE counted at each grant. A frame bypasses when a rise (or the reset
+        # before the section) came between the grant of the frame before it and its own.
+        rises = 0
+        prev_rises = None
         rerr = [n + rcount for n in rerr]
         werr = [n + wcount for n in werr]
         rerr_all += rerr
@@ -268,10 +279,12 @@ def run(sections, seed):
         for fl, f in enumerate(frames):
             fi += 1
             nxt = frames[fl + 1] if fl + 1 < len(frames) else None
-            # The mark goes to the first frame to reach the filter after a rise of ENABLE
-            armed = armed or f["en"] in (1, 3)
-            fresh = armed
-            armed = f["en"] == 2 or bool(f["abort"])
+            rises += int(f["en"] == 4)
+            fresh = prev_rises is None or rises > prev_rises
+            prev_rises = rises
+            rises += {1: 1, 2: 1, 3: 2}.get(f["en"], 0)
+            if f["abort"]:
+                prev_rises = None
             stim_f, expect_f, state = run_frame(rng, fi, f, nxt, fresh, bufs, lastw, prev_bad, rerr,
                                                 werr, rcount, wcount)
             bufs, lastw, prev_bad, rcount, wcount, frame_exact = state
