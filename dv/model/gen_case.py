@@ -315,8 +315,6 @@ class Builder:
                     if fault["kind"] == "no_context" and fault.get("exp", "L") == "LS"[dest]:
                         self.cmds.append(("FAULT", f, "no_context", dest, 0))
             if n == 0 and dest == SHORT:
-                if fr.get("arrives_after_enable"):
-                    self.cmds.append(("FAULT", f, "arrives_after_enable", 0, 0))
                 if fr.get("enable_before_short"):
                     self.ctrl_write(self.ctrl | regs.CTRL_ENABLE)
                     self.idle(4)

@@ -20,6 +20,7 @@ class Context:
         self.cfg = regs.derived(cfg)
         self.err = 0
         self.late = 0  # classes that may be recorded after the end of frame left
+        self.rises = model.rises  # rises of ENABLE before the grant
         self.output = None
 
     def record(self, cls, late=False):
@@ -64,7 +65,7 @@ class ShortFrame:
         self.ended = False
         self.dropped = False  # rest dropped by an overflow, so the lines it lacks record no class
         self.lost = {}  # line -> beats kept of a line that lost its tail to an overflow
-        self.fresh = False  # first frame to reach the temporal filter after ENABLE was set
+        self.fresh = False  # first after enable, decided when the frame reaches the filter
 
 
 class Exposure:
@@ -94,6 +95,7 @@ class OutFrame:
         self.stats = None
         self.merged = None
         self.bypass = None
+        self.fresh = False
 
     def beats(self):
         d = self.data
@@ -123,8 +125,7 @@ class Model:
         self.pending = self.fields.reset()
         self.committed = self.fields.reset()
         self.enable = False
-        self.fresh = True  # reset or a rise of ENABLE since the last frame reached the filter
-        self.claimed = False  # a frame waits for the next rise of ENABLE and takes its mark
+        self.rises = 0  # rises of ENABLE since reset
         self.apply = False
         self.lock = False
         self.irq_status = 0
@@ -180,8 +181,7 @@ class Model:
         if addr == regs.ADDR["CTRL"]:
             enable = bool(data & regs.CTRL_ENABLE)
             if enable and not self.enable:
-                self.fresh = not self.claimed
-                self.claimed = False
+                self.rises += 1
             self.enable = enable
             self.apply = self.apply or bool(data & regs.CTRL_APPLY)
             self.lock = bool(data & regs.CTRL_LOCK)
@@ -483,16 +483,6 @@ class Model:
             ctx = Context(self, self.committed)
             ctx.record("MISSING")
         sf = ShortFrame(ctx, partner, tag)
-        # Short frames reach the temporal filter in the order of their starts of frame, and a long
-        # frame without one never does. The model has no timing, so a frame counts as reaching the
-        # filter at its short start of frame, unless the case says that an output stall holds its
-        # first beat back past the next rise of ENABLE. It then takes the mark of that rise.
-        if ("arrives_after_enable", 0, 0) in self.mem_faults.get(tag, []):
-            sf.fresh = True
-            self.claimed = True
-        else:
-            sf.fresh = self.fresh
-        self.fresh = False
         self.shorts.append(sf)
         ex.frame = sf
 
@@ -559,6 +549,10 @@ class Model:
             self.irq_status |= regs.IRQ_STAT_READY
             self.published.append(sf.tag)
 
+        # Short frames reach the temporal filter in the order that they finish here, and a long
+        # frame without one never does. A rise of ENABLE, or reset, between the grant of the frame
+        # before and the frame's own grant makes it the first after enable.
+        sf.fresh = self.prev_out is None or ctx.rises > self.prev_out.ctx.rises
         filtered, bypass = self.temporal(sf, merged, rows)
 
         if cfg["SNR_EN"]:
@@ -580,6 +574,7 @@ class Model:
         of.stat_lock = self.lock
         of.merged = merged
         of.bypass = bypass
+        of.fresh = sf.fresh
         ctx.output = of
         self.outputs.append(of)
         self.prev_out = of

@@ -338,48 +338,51 @@ def test_enable_mid_frame():
         line(im.LONG, False, 100)
     assert len(m.outputs) == 1 and m.err_cnt[missing] == 1
 
-    # the first frame to reach the filter after ENABLE is set is marked for the bypass. A long
-    # frame released without a partner never reaches it and leaves the mark alone.
-    def frame_after_sof():
+    # A frame is the first after enable when a rise of ENABLE lies between the grant of the frame
+    # before it at the filter and its own grant. A long frame released without a partner never
+    # reaches the filter and leaves the bypass to the next frame.
+    def toggle(n):
+        for _ in range(n):
+            m.apb_write(regs.ADDR["CTRL"], 0)
+            m.apb_write(regs.ADDR["CTRL"], 1)
+
+    def frame(tag, after_long=0, after_short=0, value=100):
+        """A whole frame with ENABLE toggled after its long or its short start of frame."""
+        send_line(m, im.LONG, True, value, tag)
+        toggle(after_long)
+        send_line(m, im.LONG, False, value, tag)
+        send_line(m, im.SHORT, True, value // 4, tag)
+        toggle(after_short)
         for y in range(1, 8):
-            line(im.SHORT, False, 25)
+            send_line(m, im.SHORT, False, value // 4, tag)
             if y < 7:
-                line(im.LONG, False, 100)
+                send_line(m, im.LONG, False, value, tag)
+        assert m.outputs[-1].tag == tag
+        return m.outputs[-1].fresh
 
     m.apb_write(regs.ADDR["CTRL"], 1)
     for y in range(5):
         line(im.LONG, y == 0, 100)
     assert m.longs[-1].released and m.err_cnt[missing] == 2
-    marks = []
-    line(im.LONG, True, 100)
-    line(im.LONG, False, 100)
-    line(im.SHORT, True, 25)
-    marks.append(m.shorts[-1].fresh)
+    marks = [frame(1), frame(2, after_short=1), frame(3), frame(4)]
+    # granted before the rise though its short start of frame comes after it
+    marks += [frame(5, after_long=1), frame(6)]
+    # two rises between frames make one bypass
+    marks += [frame(7, after_short=2), frame(8)]
+    # a frame granted between two rises and one granted after the second both bypass
+    marks += [frame(9, after_long=1), frame(10, after_long=1), frame(11), frame(12)]
+    assert marks == [True, False, True, False, False, True, False, True, False, True, True, False]
 
-    # ENABLE cleared and set again after a frame's short start of frame marks the next frame
+    # a frame accepted before a disable is not the first after enable, wherever it waits, and the
+    # frame after the discarded one is
+    assert not frame(13)
     m.apb_write(regs.ADDR["CTRL"], 0)
+    for y in range(8):
+        line(im.SHORT, y == 0, 25)
+        line(im.LONG, y == 0, 100)
     m.apb_write(regs.ADDR["CTRL"], 1)
-    frame_after_sof()
-    for _ in range(2):
-        line(im.LONG, True, 100)
-        line(im.LONG, False, 100)
-        line(im.SHORT, True, 25)
-        marks.append(m.shorts[-1].fresh)
-        frame_after_sof()
-    assert len(m.outputs) == 4 and marks == [True, True, False]
-
-    # a frame that the case holds back past the next rise of ENABLE takes the mark of that rise
-    m.mem_faults[7] = [("arrives_after_enable", 0, 0)]
-    for tag in (7, 8):
-        if tag == 8:
-            m.apb_write(regs.ADDR["CTRL"], 0)
-            m.apb_write(regs.ADDR["CTRL"], 1)
-        send_line(m, im.LONG, True, 100, tag)
-        send_line(m, im.LONG, False, 100, tag)
-        send_line(m, im.SHORT, True, 25, tag)
-        marks.append(m.shorts[-1].fresh)
-        frame_after_sof()
-    assert len(m.outputs) == 6 and marks[3:] == [True, False]
+    assert frame(14) and not frame(15)
+    assert [o.tag for o in m.outputs[-15:]] == list(range(1, 16))
 
 
 def test_disabled_start_of_frame():
