@@ -103,7 +103,8 @@ The filter keeps two reference buffers, A and B. Each remembers the ``WIDTH``, `
 Frame decisions. For a frame with ``TNR_EN`` = 0 the output is the input, nothing is read or written, and both buffers count as unwritten. For a frame with ``TNR_EN`` = 1 the write buffer is the one that the last writing frame did not write (A after reset or after a frame with the filter off), and the read buffer is the other one. The frame is bypassed when any of these holds:
 
 - the read buffer is unwritten (first frame after ``TNR_EN`` is set),
-- the frame is the first to reach the filter after ``CTRL.ENABLE`` is set, or the frame before it at the filter was bad, as recorded when the frame's first beat reaches the filter,
+- ``CTRL.ENABLE`` rose, or the block was reset, after the frame before it at the filter took its context and before the frame took its own (a frame's context is taken by its long start of frame, or by its short one when it has no partner, as the interface note gives under Configuration and shadowing). So after every rise the first frame to reach the filter among those that took a context after it bypasses, whenever it gets there,
+- the frame before it at the filter was bad, as recorded when the frame's first beat reaches the filter,
 - a reference write of the read buffer has been answered with an error by the time the frame's bypass is decided,
 - the read buffer's stored ``WIDTH``, ``HEIGHT`` or base address differs from the frame's ``WIDTH``, ``HEIGHT`` and ``REF_BASE`` of that buffer.
 

@@ -166,7 +166,7 @@ Here S is the frame's stagger, L the period of one long and one short line, R th
 
 At that minimum period of 1,300 cycles and 1 µs, a frame may see output stalls of at most T = 1,200 - (S + 2)·L cycles in all, for example 450 cycles for 64 x 8 frames at stagger 3 with 150-cycle lines. In general the budget needs P >= ((S + 2)·L + T + 1,400) / 2 at 1 µs, so a frame whose (S + 2)·L is above 1,200 cycles, which lines shorter than 100 cycles allow, needs a period above the minimum even without stalls. When the stalls keep frame f's end of frame at the output past the long start of frame of frame f + 3, that start of frame finds every context held and the long frame f + 3 is discarded. Its short start of frame then either finds a context freed in the meantime, and the frame is joined with the long exposure absent, or is discarded as well. Each start of frame that is refused counts once in ``ERR_CNT[3]`` (``MISSING``).
 
-``CTRL.ENABLE`` is looked at only at a start of frame. A start of frame that arrives while it is clear ends the frame in progress of its exposure, as any start of frame does, and is then discarded with the rest of its frame. A short frame that it cuts is joined and sent without waiting for a later start of frame, and a long frame that it cuts is released with ``MISSING`` if it has no short partner yet. Clearing ``ENABLE`` never cuts a frame whose start of frame was taken: its beats are still taken to the end of the frame, and it is joined, filtered and sent, writes every reference row and frees its context as usual. A long frame whose short start of frame arrives while ``ENABLE`` is clear has no partner and is released at S + 3 lines with ``MISSING``. The first frame to reach the temporal filter after ``ENABLE`` is set, or after reset, bypasses the filter (see the datapath note). That frame may have been accepted before ``ENABLE`` was cleared. A long frame released without a short partner never reaches the filter, so the bypass goes to the next frame that does.
+``CTRL.ENABLE`` is looked at only at a start of frame. A start of frame that arrives while it is clear ends the frame in progress of its exposure, as any start of frame does, and is then discarded with the rest of its frame. A short frame that it cuts is joined and sent without waiting for a later start of frame, and a long frame that it cuts is released with ``MISSING`` if it has no short partner yet. Clearing ``ENABLE`` never cuts a frame whose start of frame was taken: its beats are still taken to the end of the frame, and it is joined, filtered and sent, writes every reference row and frees its context as usual. A long frame whose short start of frame arrives while ``ENABLE`` is clear has no partner and is released at S + 3 lines with ``MISSING``. After ``ENABLE`` is set, and after reset, the temporal filter bypasses the first frame to reach it among those whose context was taken after that moment (datapath note, Temporal filter). A frame accepted before ``ENABLE`` was cleared is not the one bypassed after it is set again, even when it reaches the filter later, and a long frame released without a short partner never reaches the filter, so the bypass goes to the next frame that does. Frames reach the filter in the order of their short starts of frame, so the bypassed frame follows from the starts of frame and the ``ENABLE`` writes alone.
 
 Registers marked shadowed in the map belong to the pending set. Reads of them return the pending value. Registers not shadowed take effect at once.
 
@@ -593,7 +593,7 @@ Requests that meet
    * - ``CTRL.STAT_LOCK`` write in the publish cycle
      - The publish sees the old value. A write of ``CTRL`` takes effect in the cycle after its access phase.
    * - ``CTRL.ENABLE`` write and a start of frame
-     - A start of frame taken in the access-phase cycle of the write, or earlier, sees the old value, and one taken in a later cycle sees the new value.
+     - A start of frame taken in the access-phase cycle of the write, or earlier, sees the old value, and one taken in a later cycle sees the new value. A context taken by a start of frame that sees a new value of 1 counts as taken after the rise for the temporal filter's bypass.
    * - Register read in the cycle its value changes (``STATUS``, ``IRQ_STATUS``, ``FRAME_STATUS``, ``SFIFO_PEAK``, ``ERR_CNT``)
      - A read returns the register as it stands in the first cycle of its access phase, so a change in the setup phase is seen and a change in the access phase is not. For an access that the block takes late after reset, the register is read one cycle later.
    * - Pending register write in the cycle of a commit
