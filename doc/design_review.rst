@@ -263,7 +263,7 @@ The bypass after a bad frame holds where the frame before recorded its classes b
    * - W2. A frame accepted before a disable reaches the filter after the enable. Default build, 64x8 frames, stagger 2, line pairs of 150 cycles, long starts of frame 1,300 cycles apart, the temporal filter on, the spatial filter off. The memory holds the reference write responses (ID 1) from the first reference row of frame a-2. a-1 reads a-2's buffer, so its row 0 read waits, its first beat stays at the head of the filter's input FIFO, and a waits behind it. ``ENABLE`` is cleared after the short start of frame of a and set again after that of a+1, so both starts of frame of a+1 are discarded. The memory then answers the held writes, a-1 passes, and a reaches the filter after the rise, takes the mark and bypasses, though it follows a-1 directly. a+2, the first frame accepted after ``ENABLE`` was set, finds the mark taken and a good frame before it, and is filtered against the reference that a wrote before the disable, with a+1 missing between them. That reference is what the bypass after enable of the requirements keeps out of the filter, and the rule before this change (the first frame to take a context after the rise) bypassed a+2 here. Which frame bypasses also rests on when a frame reaches the filter, which the ports do not show, so for a frame still in the block at the rise the notes give no outcome that can be checked at the ports.
      - medium
      - Let only a frame whose context was granted after the rise take the mark. ``inu_tnr`` already sees every grant. It keeps a bit per context, set at a grant while the mark is armed and cleared at a grant otherwise, and the first frame to reach the filter with its bit set bypasses and disarms the mark. A frame granted before the rise neither takes nor needs the mark, and a long frame released without a partner still leaves it to the next frame. The bypassed frame then follows from the starts of frame and the ``ENABLE`` write alone (interface note, Requests that meet).
-     - Open
+     - Fixed with a stricter rule than proposed, because one mark still fails when ``ENABLE`` is cleared and set twice while a frame is in the block: a frame bypasses when a rise of ``ENABLE`` or a reset lies between the grant of the frame before it at the filter and its own grant (datapath note, Temporal filter). Section ``marks`` of the ``inu_tnr`` unit testbench runs the case of this row and the double toggle, and failed on the RTL before the fix. ``cut_no_context_mixed`` and ``tnr_first_after_enable_missing`` run it at the top level.
    * - W3. A late class of the frame before against the next frame's bypass. Default build, 64x8 frames, stagger 2, line pairs of 150 cycles, the temporal filter on, write responses after 20 cycles. Frame f (context x) is good and filtered, and has left with its writes answered when the long start of frame of g comes 3,000 cycles after its own, with all three contexts free. Between that start of frame and the short one of g, 300 cycles later, the short exposure sends a ninth line of f, which records ``GEOM_S`` for f. If g was granted x, the class is late, counted and on no frame, and ``inu_tnr``, which stopped collecting x at the grant, filters g against f's reference. If g was granted another context, the class lands on the free x, ``inu_tnr`` still collects it, and g bypasses. The notes do not give the order in which free contexts are granted, so a reader cannot tell which output is right, and the datapath note (the frame before "was bad, as recorded when the frame's first beat reaches the filter") reads as a bypass in both.
      - low
      - Make the outcome independent of the allocation. ``inu_rx`` passes each late class with the context of its frame, and ``inu_tnr`` adds a late class of the frame before, reported before the next frame arrives, to what it collected, so g bypasses either way. The interface row for an error of a frame whose context has been granted again then says that such a class still counts against the next frame at the filter. Stating the allocation order instead would let the model predict the output, but would keep the output depending on the allocator.
