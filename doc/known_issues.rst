@@ -10,6 +10,8 @@ Targets
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 - ``.ci/run`` took 1,950 s on two cores while layouts, ``make synth`` and ``make gls`` loaded the other cores, 150 s over its aim of half an hour, with 1,014 s in ``make test`` and 753 s in ``make mutants``. It has not been timed on an idle machine.
 
+- ``min_period_tnr_dense`` fails and is listed in ``dv/tests/known_issues.txt``. Frames of 64 x 15 at stagger 11 with 86-cycle line pairs, long starts of frame 1,300 cycles apart and the temporal filter on meet the context budget of the interface note (Configuration and shadowing), but they fall behind, and frame 15 is joined with its long exposure lost. The same frames with the filter off keep up, and so do ``min_period_tnr`` and the cases at 148, 92 and 76 pixels. The cause has not been pinned down. The four streams keep the memory 74% busy in that case, and the temporal filter still issues a frame's first reference read only once the frame's first beat has arrived, so every frame costs its beats plus one read round trip of about 520 cycles at 1 µs, while the ring reader now reads a frame during the end of the frame before. Hiding the filter's round trip needs the next frame announced to the filter before its first beat and reads that a bypassed frame may then drop, which changes the rule of the interface note that a bypassed frame reads nothing. A change that let the filter decide a frame while the frame before drains (about 45 cycles a frame, with a second copy of the blend table) did not make the case pass and was not taken.
+
 Layout and gate-level check
 ---------------------------
 
@@ -37,6 +39,13 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
+- A ring write or read error that comes back after its frame's context has been granted to a later frame is recorded on that later frame, which then leaves with the frame error bit and makes the frame after it bypass the temporal filter (design review, Review of the short last line, late classes and the bypass decisions, W1, open). Only the classes of ``inu_rx`` take the late count that the interface note (Requests that meet) describes. No case of the suite reaches it.
+- Whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context ``inu_csr`` grants to the next frame, which the notes do not state (design review, W3, open).
+- A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
+- The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
+- ``inu_tnr_ctrl`` keeps four failed reference rows per buffer. From the fifth failed row on, every later row of that buffer counts as failed, which the notes do not state and no case reaches.
+- A ``WIDTH`` above ``MAX_WIDTH`` (out of range) can hold a frame until the next short start of frame, because ``inu_rx`` ends lines at ``MAX_WIDTH``/2 beats while the join waits for ``WIDTH``/2, so no frame end is raised for a short line ``HEIGHT`` - 1. The interface note promises that a field outside its range never hangs the block.
+- ``tnr_bad_after_wresp`` reaches the filter's decision as the fault report describes, but its end of frame of frame 1 is first offered before the line past ``HEIGHT`` arrives, so that beat's error bit is 0 and ``GEOM_S`` is checked through ``ERR_CNT`` and ``IRQ_STATUS`` instead of ``FRAME_STATUS``.
 - The top-level testbench leaves the ``irq_o`` pin unread. Interrupts are checked only through ``IRQ_STATUS``, read at the end of each case, and in the ``inu_csr`` unit testbench.
 - Mutant row 16 (the reset value of ``s0_valid_q`` in ``inu_snr_front`` set to 1) is waived. It changes no output, because the stage-0 registers load on every edge while reset is held, and eqy cannot follow the extra step through the line buffer and window pipeline (mutants note, Waiver).
 - ``make lint`` waives three Verilator rules in ``lint/verilator.vlt`` (unused package parameters, the asynchronous reset that also appears in ``disable iff``, and the file name of the macro models), and 12 lines of the RTL carry an inline Verilator waiver with its reason beside it.
@@ -45,8 +54,8 @@ Weaknesses
 - The message models of ``make model`` leave out pixel data, read errors, short frames without a long partner, the limit of three contexts, the arbitration of ``inu_mem`` with its limit of 16 reads, and reference rows of more than one burst (model check note, What the models leave out).
 - The cover statement ``cover_clear_kill`` of ``inu_stat_zone`` (a zone update killed by the clear of its bank) is reached only by the ``inu_stat`` unit testbench. It needs the end of frame of a frame discarded under ``STAT_LOCK`` and the next frame's first two beats on three consecutive cycles at the statistics tap, with a ``ZONE_W`` of 2. No top-level case brings two frames that close to the merge output (see ``stats_settings_b2b`` below).
 - ``overflow_long_sof`` runs the short start of frame that takes over the context of a long frame whose start of frame beat was dropped (interface note, Overflow), and one that comes a cycle too late for it. The case reaches the drop by holding every memory request until the ring write buffer is full, which must happen within its 24-line frames, and the two outcomes differ at the ports only in the error classes of ``FRAME_STATUS``. That the takeover allocates no context, so that it needs no free one and takes no pending ``APPLY``, is checked only in the ``inu_rx`` unit test, because no case has every context held or an ``APPLY`` pending in that cycle.
-- ``tnr_settings_b2b`` brings a frame to ``inu_tnr`` while the previous frame's last pixels are still in its blend pipeline only where that frame has no long exposure, so it is a bad frame (``MISSING``). In runs outside the suite, a next frame with both exposures never got there at 1 µs latency, with the output always ready or ready in 50 or 70% of the cycles. With a 16-cycle memory and the output ready in 60 or 70% of the cycles it got there behind the bypassed first frame in every seed tried, and behind a filtered frame in one seed of three.
-- A frame cut short is ended by the next start of frame of its exposure (interface note, Errors), as the requirements ask. If the sensor stops in the middle of a frame and sends no further start of frame, the cut frame stays in the block, because nothing else tells the block that the frame has ended.
+- ``tnr_settings_b2b`` brings a frame to ``inu_tnr`` while the previous frame's last pixels are still in its blend pipeline only where that frame has no long exposure, so it is a bad frame (``MISSING``). In runs outside the suite, a next frame with both exposures never got there at 1 µs latency, with the output always ready or ready in 50 or 70% of the cycles. With a 16-cycle memory and the output ready in 60 or 70% of the cycles it got there behind the bypassed first frame in every seed tried, and behind a filtered frame in one seed of three. These runs were made before the ring reader read the next frame ahead of the join, and were not repeated since.
+- A frame cut short is ended by the next start of frame of its exposure (interface note, Errors), as the requirements ask. If the sensor stops in the middle of a frame and sends no further start of frame, the cut frame stays in the block, because nothing else tells the block that the frame has ended. The same holds for a frame whose line ``HEIGHT`` - 1 lost its first beat to an overflow, which the interface note (Overflow) lets end only at the next short start of frame. A line ``HEIGHT`` - 1 that ends short in any other way ends its frame at once.
 - The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx`` and asserted for every slot in ``inu_stg_queue`` in every simulation (formal verification note, Helper invariants of ``inu_stg_queue``), but not proved, so traffic that no test drives could still break them. Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
 - While a ring burst waits for its write data, ``inu_mem`` issues no new read. A memory too slow for the input rate can therefore hold reads back for as long as it stays slow. Reads then wait, and the short FIFO absorbs the delay.
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.
