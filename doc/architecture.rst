@@ -281,7 +281,7 @@ The weight table starts on the cycle that the frame's first beat is taken, as be
      - Frame control, settings select, reference-buffer records, error and done events, reader ``inu_tnr_rd``, writer ``inu_tnr_wr``
      - 20,512
 
-The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``. In ``make synth`` the partitions have 178, 425 and 382 input bits and 206, 103 and 363 output bits in the order of the table, and no input-to-output path. The blend pipeline still moves as one, under the enable formed from the output FIFO's level and the writer's room flag. Both are flip-flops, and each partition forms its own copy of the enable from them, so only the two levels cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
+The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``. In ``make synth`` the partitions have 178, 425 and 385 input bits and 206, 103 and 363 output bits in the order of the table, and no input-to-output path. The blend pipeline still moves as one, under the enable formed from the output FIFO's level and the writer's room flag. Both are flip-flops, and each partition forms its own copy of the enable from them, so only the two levels cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
 
 Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flops. The front gets the input FIFO, because the compander's first multiply must start at a flop, and it registers the compander set of the read buffer from the record that the frame control selects at the frame's setup. Each setting that feeds arithmetic is registered in the partition that computes with it. The cut between front and back sits after stage 2, whose slope product leaves a register, so the back's first stage is only a clamp. The cuts add no cycle, and the latencies of the filter are those of the unit before the cut.
 
@@ -356,4 +356,4 @@ The target is at most 640 kbit of SRAM and flops at 3840, counted by ``make synt
    * - Total
      - about 487
 
-``make synth`` measured 502.1 kbit on the default build of the present RTL: 464,896 physical macro bits in 41 macros and 37,250 flip-flops. The one-port wrapper keeps a read-hold register so that its output stays on the last read word through writes and idle cycles, as the behavioural model does, and the register-file wrapper packs two narrow words into one macro word through the write mask. The write of a packed word is registered next to its macros, so that each mask lane is driven by a register of its own. A read of the word that this register is writing takes the register's data, so a write is seen by every read from the next cycle on, as in the behavioural model.
+``make synth`` measured 502.2 kbit on the default build of the present RTL: 464,896 physical macro bits in 41 macros and 37,332 flip-flops. The one-port wrapper keeps a read-hold register so that its output stays on the last read word through writes and idle cycles, as the behavioural model does, and the register-file wrapper packs two narrow words into one macro word through the write mask. The write of a packed word is registered next to its macros, so that each mask lane is driven by a register of its own. A read of the word that this register is writing takes the register's data, so a write is seen by every read from the next cycle on, as in the behavioural model.

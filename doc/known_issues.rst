@@ -23,7 +23,7 @@ The layout runs unit by unit, and partition by partition for ``inu_snr`` and ``i
 - The rows of ``inu_mem``, ``inu_stat``, ``inu_mrg`` and ``inu_snr_range`` were read by ``syn/report.py`` before it required the recovery and removal sections and counted failed steps. Their recovery and removal figures were read from the same reports, and their build folders were not kept, so they were not read again.
 - ``make pnr`` counts a net as routed when it has a wire, and does not check that the wire reaches every pin of the net. An open inside a routed net is caught only where the router or the flow reports it.
 - Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.
-- ``make synth`` is not repeatable to the cell: two runs on the present RTL gave 86,254 and 86,351 cells for ``inu_snr`` and 32,696 and 32,781 for ``inu_mrg``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.
+- ``make synth`` is not repeatable to the cell: three runs on the present RTL gave 86,254, 86,351 and 86,607 cells for ``inu_snr`` and 32,696 and 32,781 for ``inu_mrg``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). On an earlier netlist, output beat 4 of the first frame had unknown pixel bits from an unknown start, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The smoke case from an unknown start was not run on the final netlist, so that start is covered only by the reset check of the whole netlist, which passes.
 - The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The present netlist has 305,188 cells.
 
@@ -32,9 +32,9 @@ Area
 
 The block goes into a SoC where SRAM is the largest cost, so these units are listed because their logic area is out of proportion to their job (figures from ``make synth``, standard cells only).
 
-- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,184 flip-flops, 54,487 cells and 7,087 µm² or 18% of the standard-cell area. Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
-- ``inu_tnr`` takes 11,172 µm² (28%) with 11,791 flip-flops, now in three partitions for layout. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
-- ``inu_snr`` takes 10,793 µm² and 86,351 cells, now in three partitions for layout. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
+- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,179 flip-flops, 54,837 cells and 7,120 µm² or 18% of the standard-cell area. Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
+- ``inu_tnr`` takes 11,198 µm² (28%) with 11,816 flip-flops, now in three partitions for layout. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
+- ``inu_snr`` takes 10,826 µm² and 86,607 cells, now in three partitions for layout. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
 
 Weaknesses
 ----------
