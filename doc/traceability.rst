@@ -292,7 +292,7 @@ Sign-off
    * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
      - Test plan: Code coverage
      - ``make coverage``, which fails below 90% or on a missed cover point. ``dv/coverage_waivers.txt`` holds no waiver.
-     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 20 of 20 RTL cover statements (``make coverage``)
+     - 98.7% lines, 99.4% branches, 19 of 19 cover points, 22 of 22 RTL cover statements (``make coverage``)
      - met
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification
@@ -327,7 +327,7 @@ Sign-off
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 1,950 s on two cores with the other cores loaded (``.ci/run``)
+     - 1,657 s on two cores with the other cores loaded (``.ci/run``)
      - missed by 150 s on a loaded machine, not timed on an idle one (known issues)
    * - A release has every feature and no known data corruption or hang.
      - Known issues

@@ -58,7 +58,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 33 minutes on two cores (1,950 s by its steps, `env HOME= CI=true taskset -c 4,5 bash .ci/run` in a fresh clone of the present RTL, while two layouts, `make synth` and `make gls` loaded the other cores): lint 34 s, elab 54 s, test 1,014 s, coverage 7 s, formal 88 s, mutants 753 s, and it ended with `182 passed, 0 failed`, with no expected failure. It has not been timed on an idle machine.
+`.ci/run` took 28 minutes on two cores (1,657 s by its steps, `env HOME=<empty folder> CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present RTL, while three layouts and `make gls` loaded the other cores): lint 26 s, elab 25 s, test 793 s, coverage 5 s, formal 69 s, mutants 739 s, and it ended with `191 passed, 0 failed`, with one expected failure (`min_period_tnr_dense`, Known issues). It has not been timed on an idle machine.
 
 ## Measured results
 
@@ -78,14 +78,14 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +540.5 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions | `make synth` |
 | Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_mrg`, `inu_stat`, `inu_snr_range`, `inu_snr_mean` and `inu_tnr_front`; `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` not yet run on the present RTL (see Layout below) | `make pnr` |
-| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 154 s, run 324 s) | `make gls` |
-| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 119 s, run 1,572 s) | `make gls` |
-| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 20 of 20 RTL cover statements | `make coverage` |
+| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 39 s, run 96 s) | `make gls` |
+| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 43 s, run 843 s) | `make gls` |
+| Line and branch coverage of the RTL | 90% | 98.7% lines, 99.4% branches, 19 of 19 cover points of the test plan, 22 of 22 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, eight deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the four builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
-| CI time, six targets | aims at half an hour | 1,950 s on two cores, other cores loaded | `.ci/run` |
+| CI time, six targets | aims at half an hour | 1,657 s on two cores, other cores loaded | `.ci/run` |
 
 The coverage figures are from the `.ci/run` above, one run of the whole suite with random initial state.
 
