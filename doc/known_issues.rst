@@ -8,7 +8,7 @@ Targets
 
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60`` and ``bw_4k60_tnr``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
-- ``.ci/run`` took 1,657 s on two cores while three layouts and ``make gls`` loaded the other cores. That is inside its aim of half an hour but far from the ten minutes that the requirements set as the aim for the first three targets, with 793 s in ``make test`` and 739 s in ``make mutants``. It has not been timed on an idle machine.
+- ``.ci/run`` took 1,657 s on two cores while three layouts and ``make gls`` loaded the other cores. That is inside the aim of half an hour for the six targets, but ``make lint``, ``make elab`` and ``make test`` took 844 s together against their own aim of ten minutes, with 793 s in ``make test``. ``make mutants`` took 739 s. It has not been timed on an idle machine.
 
 - ``min_period_tnr_dense`` fails and is listed in ``dv/tests/known_issues.txt``. Frames of 64 x 15 at stagger 11 with 86-cycle line pairs, long starts of frame 1,300 cycles apart and the temporal filter on meet the context budget of the interface note (Configuration and shadowing), but they fall behind, and frame 15 is joined with its long exposure lost. The same frames with the filter off keep up, and so do ``min_period_tnr`` and the cases at 148, 92 and 76 pixels. The cause has not been pinned down. The four streams keep the memory 74% busy in that case, and the temporal filter still issues a frame's first reference read only once the frame's first beat has arrived, so every frame costs its beats plus one read round trip of about 520 cycles at 1 µs, while the ring reader now reads a frame during the end of the frame before. Hiding the filter's round trip needs the next frame announced to the filter before its first beat and reads that a bypassed frame may then drop, which changes the rule of the interface note that a bypassed frame reads nothing. A change that let the filter decide a frame while the frame before drains (about 45 cycles a frame, with a second copy of the blend table) did not make the case pass and was not taken.
 
