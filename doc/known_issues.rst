@@ -15,12 +15,10 @@ Targets
 Layout and gate-level check
 ---------------------------
 
-The layout runs unit by unit, and partition by partition for ``inu_snr`` and ``inu_tnr``, each as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). The runs are in the README (Layout), and release 1.0 is not declared because of the first two items below.
+The layout runs unit by unit, and partition by partition for ``inu_snr`` and ``inu_tnr``, each as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). The runs are in the README (Layout), and release 1.0 is not declared because of the first item below.
 
-- ``inu_csr`` has no routed layout. At 44% utilization and a placement density of 0.55, two attempts ran from the same global routing, which met setup and hold (+9.6 ps setup at WC and +16.8 ps hold). Attempt 1 was stopped at the start of detailed routing for memory. Attempt 2 ended its first pass of detailed routing with 13,889 violations at 16.7 GB and was stopped at 30% of its second pass (10,284 violations, 17.2 GB), because a pass took about an hour and many more were needed. The best figure is that global routing. The unit now spreads its cells (25%, density 0.40), so attempts count afresh, but its detailed routing took 17 GB at 44% and may take more on the larger die, as that of ``inu_stg`` did at 25%, so it must have the machine to itself and has not been run. If it does not fit at 25%, it must be laid out as partitions like ``inu_snr`` and ``inu_tnr``.
-- ``inu_stg``, ``inu_snr_front`` and ``inu_tnr_back`` have no layout on the present RTL. They did not fit in the memory and time left beside the other runs, which took two or three at a time. ``inu_stg`` reached the fourth pass of detailed routing, with 149 violations and falling, and was not finished. ``inu_snr_front`` was stopped twice at the start of detailed routing for memory and ``inu_tnr_back`` stopped after global routing. None of these runs counts as an attempt, because no layout was finished.
+- ``inu_stg``, ``inu_mrg``, ``inu_csr``, ``inu_snr_mean``, ``inu_tnr_front`` and ``inu_tnr_ctrl`` have no layout with the present constraints, whose minimum port delays now make the two sides of a unit boundary add up. Every layout had to be run again with them, and the time and memory given to the runs reached only the other units and partitions. None of the missing ones has had an attempt with these constraints. ``inu_mrg``, ``inu_snr_mean`` and ``inu_tnr_front`` met every criterion with the earlier constraints on the present RTL. ``inu_stg`` (its ring reader now reads ahead of the join) and ``inu_csr`` were never laid out whole on their present RTL. Earlier runs took over 14 GB in detailed routing for ``inu_stg`` at 25% utilization, and 17 GB for ``inu_csr`` at 44%, where two attempts did not finish detailed routing (13,889 violations after the first pass). ``inu_csr`` now spreads its cells (25%, density 0.40) and must have the machine to itself. If it does not fit at 25%, it must be laid out as partitions like ``inu_snr`` and ``inu_tnr``.
 - A unit laid out as partitions is never routed whole, so the wires between its partitions are timed only by ``make synth``, on the whole top before placement. Each partition meets its port budgets, and every signal between partitions leaves a register except the input ready of ``inu_snr``, which crosses from ``inu_snr_front`` into the table counter of ``inu_snr_mean``. The budgets would accept up to 2,584 ps on that path, which has 2,172 ps, and only its short logic on each side keeps it well inside (design review, Review of the frame end, the shared select and the partitions).
-- The rows of ``inu_mem``, ``inu_stat``, ``inu_mrg`` and ``inu_snr_range`` were read by ``syn/report.py`` before it required the recovery and removal sections and counted failed steps. Their recovery and removal figures were read from the same reports, and their build folders were not kept, so they were not read again.
 - ``make pnr`` counts a net as routed when it has a wire, and does not check that the wire reaches every pin of the net. An open inside a routed net is caught only where the router or the flow reports it.
 - Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.
 - ``make synth`` is not repeatable to the cell: three runs on the present RTL gave 86,254, 86,351 and 86,607 cells for ``inu_snr`` and 32,696 and 32,781 for ``inu_mrg``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.

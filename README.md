@@ -77,7 +77,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.2 kbit (464,896 macro bits in 41 macros, 37,332 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +540.5 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions | `make synth` |
-| Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_mrg`, `inu_stat`, `inu_snr_range`, `inu_snr_mean` and `inu_tnr_front`; `inu_stg`, `inu_csr`, `inu_snr_front`, `inu_tnr_back` and `inu_tnr_ctrl` not yet run on the present RTL (see Layout below) | `make pnr` |
+| Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range` and `inu_tnr_back`; `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean`, `inu_tnr_front` and `inu_tnr_ctrl` not yet run with the present constraints (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 39 s, run 96 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 43 s, run 843 s) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.7% lines, 99.4% branches, 19 of 19 cover points of the test plan, 22 of 22 RTL cover statements | `make coverage` |
@@ -117,28 +117,28 @@ Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25%
 
 `syn/report.py` gives a unit or partition met only when every net is routed, the router reports no DRC violation, setup, hold, recovery and removal have no negative slack at WC and BC, and the reset reaches recovery and removal checks at both corners. A missing or failed step, log, report line or path report, an untimed cell or a corner without a timed path fails the report instead of passing it, and `syn/test_report.py` runs each of these cases in `make test`.
 
-Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps). Attempts count afresh, two per unit or partition, on each change of the RTL that the unit's netlist sees, and on each change of its utilization, placement density or hold margin, and on each change of the constraints. Every row below ran with the earlier minimum delay of 32 ps on both inputs and outputs, which left hold across a unit boundary to neither side, so no row stands for the present constraints until it is run again. The column RTL says whether the run was on the present RTL. Rows marked "before the report checks" were read by `syn/report.py` before it required the recovery and removal sections, and their recovery and removal figures were read from the same `6_sta` reports.
+Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with the present constraints and on the present RTL. Attempts count afresh, two per unit or partition, on each change of the RTL that the unit's netlist sees, of its utilization, placement density or hold margin, and of the constraints. Earlier layouts ran with a minimum delay of 32 ps on both inputs and outputs, which left hold across a unit boundary to neither side, so they no longer count.
 
 | Unit or partition | Attempt | RTL | Cells | Utilization | Setup WC / BC | Hold WC / BC | Recovery WC / removal BC | Nets unrouted | DRC | Hours, peak GB | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| inu_rx | 1 | present | 16,175 | 32% | +437.3 / +890.8 | +23.0 / +13.4 | +963.1 / +20.1 | 0 of 17,571 | 0 | 0.90, 5.7 | met |
-| inu_stg | none | present | | | | | | | | | no finished layout (Known issues) |
-| inu_mem | 2 | unchanged since | 3,083 | 51% | +104.1 / +264.1 | +8.3 / +10.1 | +1,066.9 / +17.7 | 0 of 3,838 | 0 | 0.29, 1.7 | met, before the report checks |
-| inu_mrg | 1 with a hold margin of 40 ps | present (Area) | 35,387 | 42% | +523.0 / +1,014.1 | +66.0 / +16.0 | +952.8 / +42.5 | 0 of 35,858 | 0 | 1.47, 11.6 | met, before the report checks |
-| inu_stat | 2 | unchanged since | 12,795 | 42% | +231.8 / +325.7 | +17.9 / +10.5 | +794.8 / +43.4 | 0 of 14,685 | 0 | 0.83, 6.2 | met, before the report checks |
-| inu_csr | none at 25% | present | | 25% | | | | not run | | | not run at its present settings; at 44% two attempts did not finish detailed routing (Known issues) |
-| inu_snr_front | none | present | | | | | | | | | no finished layout (Known issues) |
-| inu_snr_range | 1 | present | 22,339 | 41% | +159.9 / +737.5 | +54.2 / +27.9 | +1,202.3 / +28.6 | 0 of 22,648 | 0 | 1.38, 6.7 | met, before the report checks |
-| inu_snr_mean | 1 | present | 33,311 | 41% | +474.6 / +850.6 | +25.4 / +14.1 | +1,111.8 / +14.1 | 0 of 33,693 | 0 | 1.62, 9.9 | met |
-| inu_tnr_front | 1 | present | 33,741 | 41% | +229.8 / +730.4 | +15.9 / +11.8 | +1,165.4 / +30.6 | 0 of 33,720 | 0 | 1.79, 10.7 | met |
-| inu_tnr_back | none | present | | | | | | | | | no finished layout (Known issues) |
-| inu_tnr_ctrl | 1 | present | 21,843 | 43% | +430.7 / +865.2 | +12.7 / +10.6 | +815.5 / +15.1 | 0 of 23,665 | 0 | 1.76, 7.8 | met |
+| inu_rx | 1 | present | 16,543 | 32% | +432.4 / +876.9 | +25.6 / +10.3 | +935.9 / +27.0 | 0 of 17,978 | 0 | 0.91, 5.7 | met |
+| inu_stg | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_mem | 1 | present | 3,333 | 53% | +103.5 / +263.9 | +20.2 / +6.9 | +1,043.6 / +15.4 | 0 of 4,088 | 0 | 0.20, 1.8 | met |
+| inu_mrg | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_stat | 1 | present | 12,850 | 42% | +203.8 / +312.8 | +31.2 / +10.9 | +793.1 / +29.4 | 0 of 14,740 | 0 | 1.37, 5.8 | met |
+| inu_csr | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_snr_front | 1 | present | 30,838 | 41% | +455.8 / +887.3 | +16.3 / +9.5 | +906.3 / +30.9 | 0 of 31,804 | 0 | 1.51, 12.3 | met |
+| inu_snr_range | 1 | present | 22,487 | 41% | +162.4 / +742.8 | +41.6 / +15.7 | +1,155.1 / +35.7 | 0 of 22,796 | 0 | 0.90, 6.7 | met |
+| inu_snr_mean | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_tnr_front | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_tnr_back | 1 | present | 25,935 | 42% | +151.3 / +669.8 | +9.0 / +4.8 | +1,119.8 / +26.3 | 0 of 26,182 | 0 | 1.15, 8.2 | met |
+| inu_tnr_ctrl | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
 
-Every row that met has every net routed and no DRC violation. The last runs ran two or three at a time on a machine of 8 cores and 24 GB, each detailed routing with 4 threads, started so that the sum of their expected peaks stayed below about 20 GB. The peak of detailed routing was about 0.3 GB per thousand cells at 32% to 42% utilization, while `inu_stg` at 25%, with about 21,000 cells in synthesis, took over 14 GB, so the die area counts as well as the cells. `inu_stg`, `inu_csr`, `inu_snr_front` and `inu_tnr_back` have not been laid out on the present RTL: `inu_csr` took 17 GB in detailed routing at 44% and may need more at 25%, as the larger die of `inu_stg` did, so it must have the machine to itself. `inu_stg`, `inu_snr_front` and `inu_tnr_back` did not fit in the memory and time left beside the runs above, and their runs were not finished (Known issues). A first run of `inu_stg` on the RTL with one settings select, before its pins left the left edge, stopped in clock-tree synthesis, where the port buffers found no room between the small macros (DPL-0036). `inu_snr_front` reached detailed routing twice, and both runs were stopped there for memory, beside `inu_snr_mean` (at 9.8 GB in its first pass) and beside `inu_stg`, whose detailed routing took 12 GB at 25% utilization. Its global routing is all it has, and these two runs are not counted as attempts, because neither layout was finished.
+Every row that met has every net routed and no DRC violation. The runs ran two to four at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each, started so that the sum of their expected peaks of detailed routing stayed below about 20 GB. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 32% to 42% utilization. `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean`, `inu_tnr_front` and `inu_tnr_ctrl` have not been laid out with the present constraints, because the time and memory given to the runs did not reach them (Known issues). Earlier runs gave `inu_stg` over 14 GB in detailed routing at 25% utilization and `inu_csr` 17 GB at 44%, so each of the two must have the machine to itself.
 
 ## Release
 
-Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition and have no known hang, on the final RTL. On the present RTL `inu_rx`, `inu_mem`, `inu_mrg`, `inu_stat`, `inu_snr_range`, `inu_snr_mean`, `inu_tnr_front` and `inu_tnr_ctrl` meet every layout criterion, and `inu_stg`, `inu_csr`, `inu_snr_front` and `inu_tnr_back` have not been laid out. The hang of a cut short frame whose next start of frame is discarded is fixed: every start of frame that `inu_rx` discards now ends the short frame it cuts (`enable_clear_cut_short`, `cut_no_context` and the other cases of the test plan row pass). So are the two faults of the short FIFO that the design review found in that change (design review, Review of the frame end, the shared select and the partitions, V1 and V2), and no known issue names a corruption or a hang.
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range` and `inu_tnr_back` meet every layout criterion, and `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean`, `inu_tnr_front` and `inu_tnr_ctrl` have not been laid out. Frames with the temporal filter on and 64-pixel lines at 86 cycles a line pair fall behind at the minimum frame period (`min_period_tnr_dense`, Known issues). A frame whose last short line ends short no longer waits for a later start of frame. A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states, and a `WIDTH` above `MAX_WIDTH`, which is out of range, can hold a frame the same way (Known issues). A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues).
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
