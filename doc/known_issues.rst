@@ -17,7 +17,7 @@ Layout and gate-level check
 
 The layout runs unit by unit, and partition by partition for ``inu_snr`` and ``inu_tnr``, each as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). The runs are in the README (Layout), and release 1.0 is not declared because of the first item below.
 
-- ``inu_stg``, ``inu_mrg``, ``inu_csr``, ``inu_snr_mean``, ``inu_tnr_front`` and ``inu_tnr_ctrl`` have no layout with the present constraints, whose minimum port delays now make the two sides of a unit boundary add up. Every layout had to be run again with them, and the time and memory given to the runs reached only the other units and partitions. None of the missing ones has had an attempt with these constraints. ``inu_mrg``, ``inu_snr_mean`` and ``inu_tnr_front`` met every criterion with the earlier constraints on the present RTL. ``inu_stg`` (its ring reader now reads ahead of the join) and ``inu_csr`` were never laid out whole on their present RTL. Earlier runs took over 14 GB in detailed routing for ``inu_stg`` at 25% utilization, and 17 GB for ``inu_csr`` at 44%, where two attempts did not finish detailed routing (13,889 violations after the first pass). ``inu_csr`` now spreads its cells (25%, density 0.40) and must have the machine to itself. If it does not fit at 25%, it must be laid out as partitions like ``inu_snr`` and ``inu_tnr``.
+- ``inu_stg``, ``inu_mrg``, ``inu_csr``, ``inu_snr_mean`` and ``inu_tnr_front`` have no layout with the present constraints, whose minimum port delays now make the two sides of a unit boundary add up. Every layout had to be run again with them, and the time and memory given to the runs reached only the other units and partitions. None of the missing ones has had an attempt with these constraints. ``inu_mrg``, ``inu_snr_mean`` and ``inu_tnr_front`` met every criterion with the earlier constraints on the present RTL. ``inu_stg`` (its ring reader now reads ahead of the join) and ``inu_csr`` were never laid out whole on their present RTL. Earlier runs took over 14 GB in detailed routing for ``inu_stg`` at 25% utilization, and 17 GB for ``inu_csr`` at 44%, where two attempts did not finish detailed routing (13,889 violations after the first pass). ``inu_csr`` now spreads its cells (25%, density 0.40) and must have the machine to itself. If it does not fit at 25%, it must be laid out as partitions like ``inu_snr`` and ``inu_tnr``.
 - A unit laid out as partitions is never routed whole, so the wires between its partitions are timed only by ``make synth``, on the whole top before placement. Each partition meets its port budgets, and every signal between partitions leaves a register except the input ready of ``inu_snr``, which crosses from ``inu_snr_front`` into the table counter of ``inu_snr_mean``. The budgets would accept up to 2,584 ps on that path, which has 2,172 ps, and only its short logic on each side keeps it well inside (design review, Review of the frame end, the shared select and the partitions).
 - ``make pnr`` counts a net as routed when it has a wire, and does not check that the wire reaches every pin of the net. An open inside a routed net is caught only where the router or the flow reports it.
 - Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.

@@ -77,7 +77,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.2 kbit (464,896 macro bits in 41 macros, 37,332 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +540.5 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions | `make synth` |
-| Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range` and `inu_tnr_back`; `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean`, `inu_tnr_front` and `inu_tnr_ctrl` not yet run with the present constraints (see Layout below) | `make pnr` |
+| Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl`; `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean` and `inu_tnr_front` not yet run with the present constraints (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 39 s, run 96 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 43 s, run 843 s) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.7% lines, 99.4% branches, 19 of 19 cover points of the test plan, 22 of 22 RTL cover statements | `make coverage` |
@@ -132,13 +132,13 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | inu_snr_mean | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
 | inu_tnr_front | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
 | inu_tnr_back | 1 | present | 25,935 | 42% | +151.3 / +669.8 | +9.0 / +4.8 | +1,119.8 / +26.3 | 0 of 26,182 | 0 | 1.15, 8.2 | met |
-| inu_tnr_ctrl | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_tnr_ctrl | 1 | present | 22,670 | 44% | +468.0 / +892.9 | +12.5 / +5.9 | +824.8 / +10.7 | 0 of 24,517 | 0 | 1.47, 7.7 | met |
 
-Every row that met has every net routed and no DRC violation. The runs ran two to four at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each, started so that the sum of their expected peaks of detailed routing stayed below about 20 GB. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 32% to 42% utilization. `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean`, `inu_tnr_front` and `inu_tnr_ctrl` have not been laid out with the present constraints, because the time and memory given to the runs did not reach them (Known issues). Earlier runs gave `inu_stg` over 14 GB in detailed routing at 25% utilization and `inu_csr` 17 GB at 44%, so each of the two must have the machine to itself.
+Every row that met has every net routed and no DRC violation. The runs ran two to four at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each, started so that the sum of their expected peaks of detailed routing stayed below about 20 GB. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 32% to 42% utilization. `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean` and `inu_tnr_front` have not been laid out with the present constraints, because the time and memory given to the runs did not reach them (Known issues). Earlier runs gave `inu_stg` over 14 GB in detailed routing at 25% utilization and `inu_csr` 17 GB at 44%, so each of the two must have the machine to itself.
 
 ## Release
 
-Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range` and `inu_tnr_back` meet every layout criterion, and `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean`, `inu_tnr_front` and `inu_tnr_ctrl` have not been laid out. Frames with the temporal filter on and 64-pixel lines at 86 cycles a line pair fall behind at the minimum frame period (`min_period_tnr_dense`, Known issues). A frame whose last short line ends short no longer waits for a later start of frame. A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states, and a `WIDTH` above `MAX_WIDTH`, which is out of range, can hold a frame the same way (Known issues). A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues).
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl` meet every layout criterion, and `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean` and `inu_tnr_front` have not been laid out. Frames with the temporal filter on and 64-pixel lines at 86 cycles a line pair fall behind at the minimum frame period (`min_period_tnr_dense`, Known issues). A frame whose last short line ends short no longer waits for a later start of frame. A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states, and a `WIDTH` above `MAX_WIDTH`, which is out of range, can hold a frame the same way (Known issues). A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues).
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
