@@ -535,10 +535,14 @@ module tb_inu_rx;
   endtask
 
   // A frame pair at stagger 2 whose short line HEIGHT - 1 has n beats
-  task automatic frame_short_last(input int n, input int refuse_at = 0);
+  // next_lead sends the next frame's three leading long lines before the short last line
+  task automatic frame_short_last(input int n, input int refuse_at = 0, input bit next_lead = 0);
     int hb = m_width / 2;
     for (int k = 0; k < 3; k++) line(L, hb, k == 0);
     for (int k = 0; k < m_height; k++) begin
+      if (next_lead && (k == m_height - 1)) begin
+        for (int j = 0; j < 3; j++) line(L, hb, j == 0);
+      end
       line(S, (k == m_height - 1) ? n : hb, k == 0, (k == m_height - 1) ? refuse_at : 0);
       if (k + 3 < m_height) line(L, hb);
     end
@@ -883,13 +887,7 @@ module tb_inu_rx;
     check("last line whose only beat was refused waits for the next start of frame");
     free_contexts();
     // the next short start of frame in the cycle after the short last line
-    for (int k = 0; k < 3; k++) line(L, 8, k == 0);
-    for (int k = 0; k < 7; k++) begin
-      line(S, 8, k == 0);
-      if (k + 3 < 8) line(L, 8);
-    end
-    for (int k = 0; k < 3; k++) line(L, 8, k == 0);
-    line(S, 3);
+    frame_short_last(3, 0, 1);
     for (int k = 0; k < 8; k++) begin
       line(S, 8, k == 0);
       if (k + 3 < 8) line(L, 8);
@@ -897,13 +895,7 @@ module tb_inu_rx;
     expect_end("short last line, start of frame next cycle", 0);
     check("short last line followed at once by a start of frame");
     free_contexts();
-    for (int k = 0; k < 3; k++) line(L, 8, k == 0);
-    for (int k = 0; k < 7; k++) begin
-      line(S, 8, k == 0);
-      if (k + 3 < 8) line(L, 8);
-    end
-    for (int k = 0; k < 3; k++) line(L, 8, k == 0);
-    line(S, 3);
+    frame_short_last(3, 0, 1);
     enable = 1'b0;
     line(S, 8, 1);
     enable = 1'b1;
