@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
+import json
 import os
+import re
 import sys
 
 import numpy as np
@@ -10,6 +12,7 @@ import inu_float as fl  # noqa: E402
 import inu_model as im  # noqa: E402
 import inu_pixel as px  # noqa: E402
 import inu_regs as regs  # noqa: E402
+import period  # noqa: E402
 
 RESET_COMP = (4096, 256, 16, 4096)
 
@@ -562,6 +565,39 @@ def test_float_model():
     comp = (128, 16, 4, 131072)
     x = np.linspace(0, (1 << 20) - 1, 1000)
     assert np.allclose(fl.expand(fl.compress(x, comp), comp), x, rtol=1e-9, atol=1e-6)
+
+
+def test_period():
+    # budget terms: 1,350 cycles of latency and the 50-cycle reserve
+    assert period.Point(64, 16, 13, 82, tnr=False).min_period() == 1315  # (15 x 82 + 1400) / 2
+    assert period.Point(64, 15, 12, 86).min_period() == 1302
+    assert period.Point(64, 13, 10, 100).limit() == "1,300-cycle minimum, HEIGHT lines, context budget"
+    assert period.Point(128, 11, 8, 128).min_period() == 1408
+    assert period.Point(64, 8, 2, 64).line_beats() == 64  # one burst on each of four streams
+    assert period.Point(256, 8, 2, 256).line_beats() == 128
+    assert period.Point(320, 8, 2, 320, in_bits=14).line_beats() == 160  # 3 ring bursts, 2 reference
+    assert period.ref_read_bursts(256, 0) == 2
+    assert period.ref_read_bursts(256, 64) == 2  # clamped inside the row
+    assert period.Point(32, 8, 2, 64).verdict()[0] == "illegal"
+    assert period.Point(64, 8, 6, 64).verdict()[0] == "illegal"  # STAGGER + 2 not below HEIGHT
+    assert period.Point(64, 8, 2, 63).verdict()[0] == "illegal"  # above one beat a cycle
+    assert period.Point(64, 8, 2, 64, period=1299).verdict()[0] == "illegal"
+    assert period.Point(64, 16, 13, 82, period=1314, tnr=False).verdict()[0] == "outside budget"
+    assert period.Point(64, 16, 13, 64).verdict()[0] == "impossible"  # 78.8% of peak at 75%
+    assert period.Point(64, 16, 13, 64, tnr=False).verdict()[0] == "legal"
+
+    # Cases named min_period_<width>x<height> sit at the shortest period that their point allows
+    folder = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+    names = sorted(n for n in os.listdir(folder) if re.match(r"min_period_(notnr_)?\d+x\d+_", n))
+    assert len(names) >= 18
+    for name in names:
+        with open(os.path.join(folder, name)) as f:
+            points = period.case_points(json.load(f))
+        assert len(points) == 1, name
+        p = points[0]
+        assert p.verdict() == ("legal", []), (name, p.verdict())
+        assert p.period == p.min_period(), (name, p.period, p.min_period())
+        assert p.latency == 450 and p.bandwidth == 75, name
 
 
 def main():
