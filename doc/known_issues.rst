@@ -11,6 +11,7 @@ Targets
 - ``.ci/run`` took 1,657 s on two cores while three layouts and ``make gls`` loaded the other cores. That is inside the aim of half an hour for the six targets, but ``make lint``, ``make elab`` and ``make test`` took 844 s together against their own aim of ten minutes, with 793 s in ``make test``. ``make mutants`` took 739 s. It has not been timed on an idle machine.
 
 - ``min_period_tnr_dense`` fails and is listed in ``dv/tests/known_issues.txt``. Frames of 64 x 15 at stagger 11 with 86-cycle line pairs, long starts of frame 1,300 cycles apart and the temporal filter on meet the context budget of the interface note (Configuration and shadowing), but they fall behind, and frame 15 is joined with its long exposure lost. The same frames with the filter off keep up, and so do ``min_period_tnr`` and the cases at 148, 92 and 76 pixels. The cause has not been pinned down. The four streams keep the memory 74% busy in that case, and the temporal filter still issues a frame's first reference read only once the frame's first beat has arrived, so every frame costs its beats plus one read round trip of about 520 cycles at 1 µs, while the ring reader now reads a frame during the end of the frame before. Hiding the filter's round trip needs the next frame announced to the filter before its first beat and reads that a bypassed frame may then drop, which changes the rule of the interface note that a bypassed frame reads nothing. A change that let the filter decide a frame while the frame before drains (about 45 cycles a frame, with a second copy of the blend table) did not make the case pass and was not taken.
+- Five of the cases at the shortest legal frame period with the memory at 75% fail and are listed in ``dv/tests/known_issues.txt`` (verification note, Frame period cases). Each frame leaves the output later after its long start of frame than the frame before, until a start of frame finds all three contexts held. In ``min_period_64x13_s10_l100`` and its ``_snr`` copy the frames need only 64% of the memory's peak, the hold grows from 2,386 cycles in frame 0 to 3,871 in frame 9, and the long start of frame of frame 11 (cycle 14,445) is the first one refused. ``ERR_CNT`` then counts 4 ``MISSING`` and no ``OVERFLOW``. ``min_period_76x16_s0_l86_snr`` (74.4% of the peak) loses frame 10 at both of its starts of frame (cycles 13,905 and 13,943), and a copy of the case that tells the model so matches every other frame, DRAM byte and counter. These three pass with the memory at 100%. In ``min_period_64x15_s12_l86`` and its ``_snr`` copy, at the 1,302-cycle period that the budget sets, the long start of frame of frame 6 (cycle 7,957) is the first one refused. ``ERR_CNT`` counts 8 ``MISSING`` and no ``OVERFLOW`` in the first, and both still fail with the memory at 100%, the first at frame 14 like ``min_period_tnr_dense``. The cause has not been found.
 
 Layout and gate-level check
 ---------------------------

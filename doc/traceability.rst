@@ -421,8 +421,8 @@ Each fault of the design review names the run that must cover it.
      - ``apply_between_sof``.
      - met at the top. The ``inu_rx`` unit test does not run the sequence
    * - U7. The context hold budget has no margin at the 1,300-cycle minimum period.
-     - ``ctx_stall_limit``, ``ctx_stall_past``, ``min_period_tnr``, ``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76`` (frames with the temporal filter on at a period inside the budget, none refused), ``min_period_tnr_dense``.
-     - partly. ``min_period_tnr_dense`` (64-pixel lines at 86 cycles a line pair) falls behind and is a known issue
+     - ``ctx_stall_limit``, ``ctx_stall_past``, ``min_period_tnr``, ``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76`` (frames with the temporal filter on at a period inside the budget, none refused), ``min_period_tnr_dense``, and the 18 cases at the shortest legal period with the memory at 75% (verification note, Frame period cases).
+     - partly. ``min_period_tnr_dense`` (64-pixel lines at 86 cycles a line pair) falls behind, and so do five of the 18 cases with the memory at 75%, all known issues
    * - U8. A consumer takes the first beat before the select register of ``inu_csr`` names its context.
      - ``regs_b2b`` and the select assertions of each consumer.
      - met. The ``inu_rx`` conditioning has no such assertion

@@ -106,6 +106,120 @@ The context budget of the interface note (Configuration and shadowing) is an upp
 
 ``ctx_stall_past`` stalls the output for 2,600 cycles. That is long enough for the loss of a frame to follow from the interface rules alone, because the end of frame cannot leave before the ring read of the frame's last long line. The stall is longer than the 512 cycles of the Input stream section, which the short FIFO takes at 64-pixel lines without overflow. The model follows the lost frame only because the case names it (``no_context``). Stalls between the two cases may or may not lose a frame, depending on latency, and no case runs them.
 
+Frame period cases
+------------------
+
+``dv/model/period.py`` computes the rules of the interface note from a frame's geometry and line timing, without the model. A point is legal when ``WIDTH``, ``HEIGHT`` and ``STAGGER`` are in range with ``STAGGER`` + 2 below ``HEIGHT``, a line pair of ``WIDTH`` beats fits its L cycles at one beat a cycle, and long starts of frame are at least 1,300 cycles and ``HEIGHT`` line pairs apart. The budget of Configuration and shadowing must then hold with R = 450 and T = 0, so the shortest period is the largest of 1,300, H·L and ceil(((S + 2)·L + 1,400) / 2). The script also gives the memory load that the DRAM layout fixes for any design: each line pair moves 16 beats for every ring burst written and read and, with the temporal filter on, every reference burst written and read at ``DX``, against one beat a cycle shared by reads and writes. A point whose load over its period is above the memory's share, or whose reads need more than 16 bursts in flight at its latency, cannot be met by any design. Given a case of line timing it checks the case's own point, and with ``--input`` the ``in.txt`` of a run, from which it measures the period and checks the pairing window and the lead of the long exposure beat by beat. ``--search`` prints the shortest period of a grid of points.
+
+The cases named ``min_period_<width>x<height>_s<stagger>_l<line pair>`` run 16 frames at the shortest period of their point, with the temporal filter on unless the name says ``notnr``, reads after 450 cycles, write responses after 20, the memory at 75% and the output always ready. ``model/test_model`` checks that every one of them is legal and at its shortest period. We ran ``period.py --input`` on the ``in.txt`` of each run, and the measured period equalled the computed one with no rule broken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frame, stagger, line pair, filters
+     - Period (set by)
+     - Memory load (%)
+     - Result
+   * - ``min_period_64x8_s0_l64``
+     - 64 x 8, 0, 64
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_64x8_s5_l64_snr``
+     - 64 x 8, 5, 64, SNR
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_64x11_s2_l64_snr``
+     - 64 x 11, 2, 64, SNR
+     - 1,300 (minimum)
+     - 54.2
+     - pass
+   * - ``min_period_64x13_s10_l100``
+     - 64 x 13, 10, 100
+     - 1,300 (all three)
+     - 64.0
+     - fails, frame 11
+   * - ``min_period_64x13_s10_l100_snr``
+     - 64 x 13, 10, 100, SNR
+     - 1,300 (all three)
+     - 64.0
+     - fails, frame 11
+   * - ``min_period_64x15_s12_l86``
+     - 64 x 15, 12, 86
+     - 1,302 (budget)
+     - 73.7
+     - fails, frame 6
+   * - ``min_period_64x15_s12_l86_snr``
+     - 64 x 15, 12, 86, SNR
+     - 1,302 (budget)
+     - 73.7
+     - fails, frame 6
+   * - ``min_period_64x8_s2_l150_snr``
+     - 64 x 8, 2, 150, SNR
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_76x16_s0_l86_snr``
+     - 76 x 16, 0, 86, SNR
+     - 1,376 (lines)
+     - 74.4
+     - fails, frame 10
+   * - ``min_period_96x16_s0_l96``
+     - 96 x 16, 0, 96
+     - 1,536 (lines)
+     - 66.7
+     - pass
+   * - ``min_period_128x8_s0_l128_snr``
+     - 128 x 8, 0, 128, SNR
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_128x11_s8_l128``
+     - 128 x 11, 8, 128
+     - 1,408 (lines)
+     - 50.0
+     - pass
+   * - ``min_period_148x8_s0_l150_snr``
+     - 148 x 8, 0, 150, SNR
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_192x10_s2_l192_snr``
+     - 192 x 10, 2, 192, SNR
+     - 1,920 (lines)
+     - 66.7
+     - pass
+   * - ``min_period_256x8_s5_l256_snr``
+     - 256 x 8, 5, 256, SNR
+     - 2,048 (lines)
+     - 50.0
+     - pass
+   * - ``min_period_256x16_s13_l256``
+     - 256 x 16, 13, 256
+     - 4,096 (lines)
+     - 50.0
+     - pass
+   * - ``min_period_notnr_64x16_s13_l64``
+     - 64 x 16, 13, 64, TNR off
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_notnr_64x16_s13_l82_snr``
+     - 64 x 16, 13, 82, TNR off, SNR
+     - 1,315 (budget)
+     - 38.9
+     - pass
+
+The load is over the period, and the failures are in the known-issues list. In each failing case a long start of frame of the frame named finds every context held, and none that we checked counted an overflow. Copies of the failing cases run outside the suite with the memory at 100% passed for ``min_period_64x13_s10_l100``, its ``_snr`` copy and ``min_period_76x16_s0_l86_snr``. The two at 86-cycle lines of 64 pixels still failed, the first at frame 14, like ``min_period_tnr_dense``.
+
+For heights 8 to 16 the context budget sets the period only on lines shorter than 100 cycles, where (S + 2)·L passes 1,200 while H·L stays below the budget. We left out the points that the note allows but no design can meet, and the points outside the note:
+
+- With the temporal filter on, frames of 16 lines of 64 to 84 pixels on line pairs of fewer than 86 cycles need 75.3% to 78.8% of the memory's peak over their period, which is above the 75% of the memory model. The budget-limited point 64 x 16, stagger 13, 82 cycles (1,315-cycle period) is one of them, at 77.9%, so it runs only with the temporal filter off (``min_period_notnr_64x16_s13_l82_snr``).
+- A ``WIDTH`` of 32 is below the register map's range of 64 to ``MAX_WIDTH``.
+- No point of widths 64 to 256 and heights 8 to 16 needs more than 16 read bursts in flight at 450 cycles.
+
 Target measurements
 -------------------
 

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Frame period check of the interface note: legal input timing, the context budget of three
-frame contexts, and the memory load that any design with the note's DRAM layout must carry."""
+"""Checks frame geometry and timing against the input rules and the context budget."""
 import argparse
 import json
 import math
