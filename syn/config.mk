@@ -66,10 +66,10 @@ export PLACE_DENSITY = 0.40
 endif
 # Pins sit one track apart to fit the perimeter of a die sized by its cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-# The macro placer puts the small macros of inu_stg against the left edge, and the port buffers of
-# pins on that edge found no room between them in clock-tree synthesis (DPL-0036), so its pins
-# take the other three edges.
+# The macro placer puts the macros of inu_stg against the left and bottom edges and the lower
+# right corner, and the hold buffers of pins placed between them found no room in clock-tree
+# synthesis (DPL-0036), so its pins take the top edge and the right edge above those macros.
 ifeq ($(UNIT),inu_stg)
-export PLACE_PINS_ARGS += -exclude left:*
+export PLACE_PINS_ARGS += -exclude left:* -exclude bottom:* -exclude right:0-45
 endif
 export PRE_IO_PLACEMENT_TCL = $(REPO_ROOT)/syn/io_clock.tcl
