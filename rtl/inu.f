@@ -47,6 +47,9 @@ rtl/stat/inu_stat_valid.sv
 rtl/stat/inu_stat_hist.sv
 rtl/stat/inu_stat_zone.sv
 rtl/csr/inu_csr.sv
+rtl/csr/inu_csr_bus.sv
+rtl/csr/inu_csr_sets_filter.sv
+rtl/csr/inu_csr_sets_input.sv
 rtl/csr/inu_csr_cfg.sv
 rtl/csr/inu_csr_ctx.sv
 rtl/csr/inu_csr_div.sv

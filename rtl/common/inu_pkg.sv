@@ -194,6 +194,44 @@ package inu_pkg;
     logic [11:0] zone_h;
   } inu_stat_cfg_t;
 
+  // Context fields of the partition inu_csr_sets_filter, every consumer but the conditioning
+  typedef struct packed {
+    logic [ColW-1:0] width;
+    logic [RowW-1:0] height;
+    logic green_odd;
+    logic tnr_en;
+    logic snr_en;
+    logic [12:0] ratio;
+    logic [17:0] ratio_sq;
+    logic [LinW-1:0] knee;
+    logic [3:0] knee_log2;
+    logic [15:0] noise_a_l;
+    logic [15:0] noise_a_s;
+    logic [15:0] noise_b_l;
+    logic [15:0] noise_b_s;
+    logic [LutN-1:0][WgtW-1:0] ghost_lut;
+    logic [15:0] comp_g;
+    logic [23:0] comp_o;
+    logic [14:0] comp_c0;
+    logic [23:0] comp_ginv;
+    logic [CodeW-1:0] nr_cknee;
+    logic [7:0] nr_cslope;
+    logic signed [7:0] tnr_dx;
+    logic signed [7:0] tnr_dy;
+    logic [11:0] tnr_scale_lo;
+    logic [11:0] tnr_scale_hi;
+    logic [LutN-1:0][WgtW-1:0] blend_lut;
+    logic [BurstAddrW-1:0] ref_base_a;
+    logic [BurstAddrW-1:0] ref_base_b;
+    logic [11:0] snr_scale_lo;
+    logic [11:0] snr_scale_hi;
+    logic [3:0][7:0] snr_sw;
+    logic [LutN-1:0][7:0] snr_rw;
+    logic [8:0] hist_offset;
+    logic [11:0] zone_w;
+    logic [11:0] zone_h;
+  } inu_filter_set_t;
+
   // Consumers that select a context, one select input of inu_csr each
   localparam int unsigned CfgSelCond = 0;
   localparam int unsigned CfgSelStg = 1;
@@ -203,6 +241,45 @@ package inu_pkg;
   localparam int unsigned CfgSelStat = 5;
   localparam int unsigned CfgSelGhost = 6;
   localparam int unsigned CfgSelN = 7;
+
+  // REGISTER SET AFTER RESET
+  function automatic inu_cfg_t reset_cfg(input logic [ColW-1:0] max_width,
+                                         input int unsigned in_bits);
+    inu_cfg_t cfg;
+    cfg = '0;
+    cfg.width = max_width;
+    cfg.height = RowW'(2160);
+    cfg.clip_l = RawW'((1 << in_bits) - 1);
+    for (int k = 0; k < Knots; k++) begin
+      cfg.pwl_l[k] = (k == Knots - 1) ? 16'hFFFF : LinW'(2048 * k);
+      cfg.pwl_s[k] = (k == Knots - 1) ? 16'hFFFF : LinW'(2048 * k);
+    end
+    cfg.ratio = 13'd256;
+    cfg.ratio_sq = 18'd256;
+    cfg.knee = 16'hC000;
+    cfg.knee_log2 = 4'd12;
+    cfg.noise_a_l = 16'd256;
+    cfg.noise_a_s = 16'd256;
+    cfg.noise_b_l = 16'd16;
+    cfg.noise_b_s = 16'd16;
+    cfg.comp_g = 16'd4096;
+    cfg.comp_o = 24'd256;
+    cfg.comp_c0 = 15'd16;
+    cfg.comp_ginv = 24'd4096;
+    cfg.nr_cknee = 12'd4095;
+    cfg.tnr_scale_lo = 12'd256;
+    cfg.tnr_scale_hi = 12'd256;
+    for (int i = 0; i < LutN; i++) begin
+      cfg.blend_lut[i] = 9'd256;
+      cfg.snr_rw[i] = 8'd255;
+    end
+    cfg.snr_scale_lo = 12'd256;
+    cfg.snr_scale_hi = 12'd256;
+    cfg.snr_sw = {8'd128, 8'd64, 8'd128, 8'd255};
+    cfg.zone_w = 12'd240;
+    cfg.zone_h = 12'd240;
+    return cfg;
+  endfunction
 
   // Each consumer reads part of the set, so the rest of the argument is unused by design.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -286,7 +363,88 @@ package inu_pkg;
     '{green_odd: c.green_odd, hist_offset: c.hist_offset, zone_w: c.zone_w, zone_h: c.zone_h}
     ;
   endfunction
+  function automatic inu_filter_set_t filter_set(input inu_cfg_t c);
+    return
+    '{
+        width: c.width,
+        height: c.height,
+        green_odd: c.green_odd,
+        tnr_en: c.tnr_en,
+        snr_en: c.snr_en,
+        ratio: c.ratio,
+        ratio_sq: c.ratio_sq,
+        knee: c.knee,
+        knee_log2: c.knee_log2,
+        noise_a_l: c.noise_a_l,
+        noise_a_s: c.noise_a_s,
+        noise_b_l: c.noise_b_l,
+        noise_b_s: c.noise_b_s,
+        ghost_lut: c.ghost_lut,
+        comp_g: c.comp_g,
+        comp_o: c.comp_o,
+        comp_c0: c.comp_c0,
+        comp_ginv: c.comp_ginv,
+        nr_cknee: c.nr_cknee,
+        nr_cslope: c.nr_cslope,
+        tnr_dx: c.tnr_dx,
+        tnr_dy: c.tnr_dy,
+        tnr_scale_lo: c.tnr_scale_lo,
+        tnr_scale_hi: c.tnr_scale_hi,
+        blend_lut: c.blend_lut,
+        ref_base_a: c.ref_base_a,
+        ref_base_b: c.ref_base_b,
+        snr_scale_lo: c.snr_scale_lo,
+        snr_scale_hi: c.snr_scale_hi,
+        snr_sw: c.snr_sw,
+        snr_rw: c.snr_rw,
+        hist_offset: c.hist_offset,
+        zone_w: c.zone_w,
+        zone_h: c.zone_h
+    }
+    ;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The fields that a filter set leaves out read zero, and no consumer of the set reads them.
+  function automatic inu_cfg_t filter_cfg(input inu_filter_set_t s);
+    inu_cfg_t cfg;
+    cfg = '0;
+    cfg.width = s.width;
+    cfg.height = s.height;
+    cfg.green_odd = s.green_odd;
+    cfg.tnr_en = s.tnr_en;
+    cfg.snr_en = s.snr_en;
+    cfg.ratio = s.ratio;
+    cfg.ratio_sq = s.ratio_sq;
+    cfg.knee = s.knee;
+    cfg.knee_log2 = s.knee_log2;
+    cfg.noise_a_l = s.noise_a_l;
+    cfg.noise_a_s = s.noise_a_s;
+    cfg.noise_b_l = s.noise_b_l;
+    cfg.noise_b_s = s.noise_b_s;
+    cfg.ghost_lut = s.ghost_lut;
+    cfg.comp_g = s.comp_g;
+    cfg.comp_o = s.comp_o;
+    cfg.comp_c0 = s.comp_c0;
+    cfg.comp_ginv = s.comp_ginv;
+    cfg.nr_cknee = s.nr_cknee;
+    cfg.nr_cslope = s.nr_cslope;
+    cfg.tnr_dx = s.tnr_dx;
+    cfg.tnr_dy = s.tnr_dy;
+    cfg.tnr_scale_lo = s.tnr_scale_lo;
+    cfg.tnr_scale_hi = s.tnr_scale_hi;
+    cfg.blend_lut = s.blend_lut;
+    cfg.ref_base_a = s.ref_base_a;
+    cfg.ref_base_b = s.ref_base_b;
+    cfg.snr_scale_lo = s.snr_scale_lo;
+    cfg.snr_scale_hi = s.snr_scale_hi;
+    cfg.snr_sw = s.snr_sw;
+    cfg.snr_rw = s.snr_rw;
+    cfg.hist_offset = s.hist_offset;
+    cfg.zone_w = s.zone_w;
+    cfg.zone_h = s.zone_h;
+    return cfg;
+  endfunction
 
   // BEATS ON THE PIXEL PATH (two horizontally adjacent pixels)
 

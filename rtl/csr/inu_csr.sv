@@ -67,282 +67,118 @@ module inu_csr
 
   `include "inu_assert.svh"
 
-  localparam int unsigned ZoneN = 144;
-  localparam int unsigned HistN = 256;
-  localparam int unsigned AvgW = 20;
-  localparam logic [1:0] PageHist = 2'b01;  // 0x400 to 0x7FC
-  localparam logic [1:0] PageZone = 2'b10;  // 0x800 to 0xA3C
-
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_REG,
-    ST_STAT,
-    ST_DIV
-  } apb_state_e;
-
-  // Protection bits and the byte offset within a word carry no meaning for this block.
-  logic unused_bits;
-  assign unused_bits = ^{pprot_i, paddr_i[1:0]};
-
-  // ADDRESS DECODE
-  logic [9:0] word;
-  logic is_hist;
-  logic is_zone;
-  logic is_window;
-  logic cfg_hit;
-  logic regs_hit;
-  logic hit;
-  logic [31:0] cfg_rdata;
-  logic [31:0] regs_rdata;
-
-  assign word = paddr_i[11:2];
-  assign is_hist = (word[9:8] == PageHist);
-  assign is_zone = (word[9:8] == PageZone) && (word[7:0] < 8'(ZoneN));
-  assign is_window = is_hist || is_zone;
-  assign hit = cfg_hit || regs_hit || is_window;
-
-  // ACCESS SEQUENCER
-  // The response is registered, so a transfer starts in its setup phase. A write completes in
-  // its first access cycle and a register read one cycle later. The statistics window is
-  // requested in the setup phase, which gives the unit the cycle it needs to return a bin.
-  // An access phase that began while the block was in reset starts late, in its access phase.
-  apb_state_e state_q;
-  apb_state_e state_d;
-  logic pready_q;
-  logic pready_d;
-  logic [31:0] prdata_q;
-  logic [31:0] prdata_d;
-  logic pslverr_q;
-  logic pslverr_d;
-  logic zone_q;
-  logic zone_d;
-  logic access;
-  logic begin_xfer;
-  logic window_read;
-  logic div_start;
-  logic div_done;
-  logic [AvgW-1:0] div_quot;
-
-  assign access = psel_i && penable_i;
-  assign begin_xfer = psel_i && (state_q == ST_IDLE) && !pready_q;
-  assign window_read = is_window && (stat_bank_valid_i || stat_publish_i);
-
-  always_comb begin
-    state_d = state_q;
-    pready_d = 1'b0;
-    prdata_d = '0;
-    pslverr_d = 1'b0;
-    zone_d = zone_q;
-    stat_rd_req_o = 1'b0;
-    div_start = 1'b0;
-    unique case (state_q)
-      ST_IDLE: begin
-        if (begin_xfer && pwrite_i) begin
-          pready_d  = 1'b1;
-          pslverr_d = !hit;
-        end else if (begin_xfer && window_read) begin
-          stat_rd_req_o = 1'b1;
-          zone_d = is_zone;
-          state_d = ST_STAT;
-        end else if (begin_xfer) begin
-          state_d = ST_REG;
-        end
-      end
-      ST_REG: begin
-        pready_d  = 1'b1;
-        pslverr_d = !hit;
-        if (!is_window) begin
-          prdata_d = cfg_rdata | regs_rdata;
-        end
-        state_d = ST_IDLE;
-      end
-      ST_STAT: begin
-        if (stat_rd_valid_i) begin
-          if (zone_q) begin
-            div_start = 1'b1;
-            state_d   = ST_DIV;
-          end else begin
-            pready_d = 1'b1;
-            prdata_d = 32'(stat_rd_cnt_i);
-            state_d  = ST_IDLE;
-          end
-        end
-      end
-      ST_DIV: begin
-        if (div_done) begin
-          pready_d = 1'b1;
-          prdata_d = 32'(div_quot);
-          state_d  = ST_IDLE;
-        end
-      end
-      default: state_d = ST_IDLE;
-    endcase
-    // An access abandoned by the master ends the sequence.
-    if (!psel_i) begin
-      state_d   = ST_IDLE;
-      pready_d  = 1'b0;
-      prdata_d  = '0;
-      pslverr_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q   <= ST_IDLE;
-      pready_q  <= 1'b0;
-      prdata_q  <= '0;
-      pslverr_q <= 1'b0;
-      zone_q    <= 1'b0;
-    end else begin
-      state_q   <= state_d;
-      pready_q  <= pready_d;
-      prdata_q  <= prdata_d;
-      pslverr_q <= pslverr_d;
-      zone_q    <= zone_d;
-    end
-  end
-
-  assign stat_rd_idx_o = is_zone ? 9'(HistN + 32'(word[7:0])) : {1'b0, word[7:0]};
-
-  // RESPONSE, straight from flops
-  assign pready_o = pready_q;
-  assign prdata_o = prdata_q;
-  assign pslverr_o = pslverr_q;
-
-  // REGISTER SETS AND CONTEXTS
-  logic write_en;
+  // Three partitions, each laid out as its own top. Every signal between them leaves a
+  // flip-flop, except the allocation index and its ok, which are logic of the hold flip-flops.
   logic apply;
-  logic commit;
-  logic grant;
-  inu_ctx_arr_t ctx_cfg;
-  logic [CtxN-1:0] ctx_busy;
-  logic [ErrN-1:0][1:0] err_rise;
+  inu_filter_set_t pending_filter;
+  inu_cond_cfg_t pending_cond;
 
-  assign write_en = access && pwrite_i && pready_q;
-  assign grant = ctx_alloc_i && ctx_alloc_ok_o;
-
-  inu_csr_cfg #(
+  // APB SEQUENCER, PENDING SET, ALLOCATION, COUNTERS
+  inu_csr_bus #(
       .MAX_WIDTH(MAX_WIDTH),
       .IN_BITS  (IN_BITS)
-  ) u_cfg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .word_i     (word),
-      .we_i       (write_en && cfg_hit),
-      .wdata_i    (pwdata_i),
-      .wstrb_i    (pstrb_i),
-      .hit_o      (cfg_hit),
-      .rdata_o    (cfg_rdata),
-      .apply_i    (apply),
-      .grant_i    (grant),
-      .grant_idx_i(ctx_alloc_idx_o),
-      .ctx_o      (ctx_cfg),
-      .alloc_o    (alloc_cfg_o)
-  );
-
-  inu_csr_ctx u_ctx (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .apply_i        (apply),
-      .commit_o       (commit),
-      .ctx_alloc_i    (ctx_alloc_i),
-      .ctx_alloc_ok_o (ctx_alloc_ok_o),
-      .ctx_alloc_idx_o(ctx_alloc_idx_o),
-      .ctx_drop_i     (ctx_drop_i),
-      .ctx_drop_idx_i (ctx_drop_idx_i),
-      .hold_rel_i     (hold_rel_i),
-      .hold_rel_ctx_i (hold_rel_ctx_i),
-      .err_evt_i      (err_evt_i),
-      .ctx_err_o      (ctx_err_o),
-      .busy_o         (ctx_busy),
-      .err_rise_o     (err_rise)
-  );
-
-  inu_csr_regs u_regs (
+  ) u_bus (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .word_i           (word),
-      .we_i             (write_en && regs_hit),
-      .wdata_i          (pwdata_i),
-      .wstrb_i          (pstrb_i),
-      .hit_o            (regs_hit),
-      .rdata_o          (regs_rdata),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .pready_o         (pready_o),
+      .prdata_o         (prdata_o),
+      .pslverr_o        (pslverr_o),
       .enable_o         (enable_o),
-      .apply_o          (apply),
-      .commit_i         (commit),
-      .stat_lock_o      (stat_lock_o),
       .ring_base_o      (ring_base_o),
-      .ctx_busy_i       (ctx_busy),
-      .err_rise_i       (err_rise),
+      .alloc_cfg_o      (alloc_cfg_o),
+      .apply_o          (apply),
+      .pending_filter_o (pending_filter),
+      .pending_cond_o   (pending_cond),
+      .ctx_alloc_i      (ctx_alloc_i),
+      .ctx_alloc_ok_o   (ctx_alloc_ok_o),
+      .ctx_alloc_idx_o  (ctx_alloc_idx_o),
+      .ctx_drop_i       (ctx_drop_i),
+      .ctx_drop_idx_i   (ctx_drop_idx_i),
+      .hold_rel_i       (hold_rel_i),
+      .hold_rel_ctx_i   (hold_rel_ctx_i),
+      .err_evt_i        (err_evt_i),
       .err_late_i       (err_late_i),
       .nocontext_i      (nocontext_i),
-      .frame_done_i     (hold_rel_i[HoldOut]),
-      .frame_err_i      (ctx_err_o[hold_rel_ctx_i[HoldOut]]),
+      .ctx_err_o        (ctx_err_o),
       .stat_publish_i   (stat_publish_i),
       .stat_overrun_i   (stat_overrun_i),
       .stat_bank_valid_i(stat_bank_valid_i),
       .stat_bank_i      (stat_bank_i),
       .stat_bank_err_i  (stat_bank_err_i),
+      .stat_lock_o      (stat_lock_o),
+      .stat_rd_req_o    (stat_rd_req_o),
+      .stat_rd_idx_o    (stat_rd_idx_o),
+      .stat_rd_valid_i  (stat_rd_valid_i),
+      .stat_rd_sum_i    (stat_rd_sum_i),
+      .stat_rd_cnt_i    (stat_rd_cnt_i),
       .sfifo_level_i    (sfifo_level_i),
       .irq_o            (irq_o)
   );
 
-  // SETTINGS OF EACH CONSUMER
-  // The selects are registered here, so no path runs from a select input to a settings output.
-  logic [CfgSelN-1:0][CtxW-1:0] sel_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_q <= '0;
-    end else begin
-      sel_q <= cfg_sel_i;
-    end
-  end
-
-  assign cond_cfg_o  = cond_fields(ctx_cfg[sel_q[CfgSelCond]]);
-  assign stg_cfg_o   = geom_fields(ctx_cfg[sel_q[CfgSelStg]]);
-  assign mrg_cfg_o   = mrg_fields(ctx_cfg[sel_q[CfgSelMrg]]);
-  assign ghost_cfg_o = ghost_fields(ctx_cfg[sel_q[CfgSelGhost]]);
-  assign tnr_cfg_o   = tnr_fields(ctx_cfg[sel_q[CfgSelTnr]]);
-  assign snr_cfg_o   = snr_fields(ctx_cfg[sel_q[CfgSelSnr]]);
-  assign stat_cfg_o  = stat_fields(ctx_cfg[sel_q[CfgSelStat]]);
-
-  for (genvar k = 0; k < CfgSelN; k++) begin : g_sel_check
-    `INU_ASSERT(sel_range, cfg_sel_i[k] < CtxW'(CtxN))
-  end
-
-  // ZONE AVERAGE
-  inu_csr_div #(
-      .DIVIDEND_W(44),
-      .DIVISOR_W (24),
-      .QUOT_W    (AvgW)
-  ) u_div (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (div_start),
-      .dividend_i(stat_rd_sum_i),
-      .divisor_i (stat_rd_cnt_i),
-      .done_o    (div_done),
-      .quotient_o(div_quot)
+  // CONTEXTS OF THE LATER UNITS
+  inu_csr_sets_filter #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .IN_BITS  (IN_BITS)
+  ) u_sets_filter (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .apply_i        (apply),
+      .pending_i      (pending_filter),
+      .ctx_alloc_i    (ctx_alloc_i),
+      .ctx_alloc_ok_i (ctx_alloc_ok_o),
+      .ctx_alloc_idx_i(ctx_alloc_idx_o),
+      .stg_sel_i      (cfg_sel_i[CfgSelStg]),
+      .mrg_sel_i      (cfg_sel_i[CfgSelMrg]),
+      .ghost_sel_i    (cfg_sel_i[CfgSelGhost]),
+      .tnr_sel_i      (cfg_sel_i[CfgSelTnr]),
+      .snr_sel_i      (cfg_sel_i[CfgSelSnr]),
+      .stat_sel_i     (cfg_sel_i[CfgSelStat]),
+      .stg_cfg_o      (stg_cfg_o),
+      .mrg_cfg_o      (mrg_cfg_o),
+      .ghost_cfg_o    (ghost_cfg_o),
+      .tnr_cfg_o      (tnr_cfg_o),
+      .snr_cfg_o      (snr_cfg_o),
+      .stat_cfg_o     (stat_cfg_o)
   );
 
-  `INU_ASSERT_KNOWN(pready_known, pready_o)
-  `INU_ASSERT(pready_in_access, pready_o |-> (psel_i && penable_i))
-  `INU_ASSERT(apb_access_held,
-              (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable(paddr_i)
-              && $stable(pwrite_i)))
-  `INU_ASSERT(apb_setup_first, (psel_i && !penable_i) |=> penable_i)
-  `INU_ASSERT(stat_req_single, stat_rd_req_o |=> !stat_rd_req_o)
-  `INU_ASSERT(ctx_err_sel_range, hold_rel_ctx_i[HoldOut] < CtxW'(CtxN) || !hold_rel_i[HoldOut])
-  `INU_COVER(cover_zone_read, (state_q == ST_DIV) && div_done && access)
-  `INU_ASSERT(pready_pulse, pready_o |=> !pready_o)
-  `INU_COVER(cover_late_start, begin_xfer && penable_i)
+  // CONTEXTS OF THE CONDITIONING
+  inu_csr_sets_input #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .IN_BITS  (IN_BITS)
+  ) u_sets_input (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .apply_i        (apply),
+      .pending_i      (pending_cond),
+      .ctx_alloc_i    (ctx_alloc_i),
+      .ctx_alloc_ok_i (ctx_alloc_ok_o),
+      .ctx_alloc_idx_i(ctx_alloc_idx_o),
+      .cond_sel_i     (cfg_sel_i[CfgSelCond]),
+      .cond_cfg_o     (cond_cfg_o)
+  );
+
+  // ASSERTIONS
+  `INU_ASSERT_KNOWN(apply_known, apply)
+  `INU_ASSERT_KNOWN(alloc_ok_known, ctx_alloc_ok_o)
+  `INU_ASSERT(alloc_idx_range, ctx_alloc_idx_o < CtxW'(CtxN))
 
   // SHADOWING
   // Holds are tracked here from the ports alone, so a context that the allocator frees too
-  // early is still seen as held by its frame.
+  // early is still seen as held by its frame. A grant never takes a held context, and each
+  // partition checks that a context changes only at its grant, so a context holds while its
+  // frame holds it.
 `ifndef SYNTHESIS
+  logic grant;
   logic [CtxN-1:0][HoldN-1:0] frame_hold_q;
+
+  assign grant = ctx_alloc_i && ctx_alloc_ok_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,13 +200,9 @@ module inu_csr
     end
   end
 
-  `INU_ASSERT(commit_at_start_of_frame, commit |-> grant)
-  `INU_ASSERT(apply_taken_at_start_of_frame, (grant && apply) |-> commit)
-
   for (genvar c = 0; c < CtxN; c++) begin : g_shadow
-    `INU_ASSERT(ctx_only_at_grant,
-                !(grant && (ctx_alloc_idx_o == CtxW'(c))) |=> $stable(ctx_cfg[c]))
-    `INU_ASSERT(ctx_stable_while_held, (frame_hold_q[c] != '0) |=> $stable(ctx_cfg[c]))
+    `INU_ASSERT(grant_only_unheld,
+                (grant && (ctx_alloc_idx_o == CtxW'(c))) |-> (frame_hold_q[c] == '0))
   end
 `endif
 

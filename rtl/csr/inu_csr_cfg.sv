@@ -1,23 +1,19 @@
-// Pending set and frame contexts with the APB view of the pending set.
+// Pending register set with its APB view.
 module inu_csr_cfg
   import inu_pkg::*;
 #(
     parameter int unsigned MAX_WIDTH = 3840,
     parameter int unsigned IN_BITS   = 12
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic           [     9:0] word_i,       // word address, paddr[11:2]
-    input  logic                      we_i,
-    input  logic           [    31:0] wdata_i,
-    input  logic           [     3:0] wstrb_i,
-    output logic                      hit_o,
-    output logic           [    31:0] rdata_o,
-    input  logic                      apply_i,      // APPLY pending
-    input  logic                      grant_i,      // context granted at this edge
-    input  logic           [CtxW-1:0] grant_idx_i,
-    output inu_ctx_arr_t              ctx_o,
-    output inu_alloc_cfg_t            alloc_o       // fields that a grant in this cycle copies
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic     [ 9:0] word_i,    // word address, paddr[11:2]
+    input  logic            we_i,
+    input  logic     [31:0] wdata_i,
+    input  logic     [ 3:0] wstrb_i,
+    output logic            hit_o,
+    output logic     [31:0] rdata_o,
+    output inu_cfg_t        pending_o
 );
 
   `include "inu_assert.svh"
@@ -54,45 +50,7 @@ module inu_csr_cfg
   localparam logic [3:0] GroupPwlS = 4'h3;  // 0x300 to 0x380
 
   // RESET VALUES
-  localparam logic [ColW-1:0] ResetWidth = ColW'(MAX_WIDTH);
-  localparam logic [RawW-1:0] ResetClip = RawW'((1 << IN_BITS) - 1);
-
-  function automatic inu_cfg_t reset_cfg();
-    inu_cfg_t cfg;
-    cfg = '0;
-    cfg.width = ResetWidth;
-    cfg.height = RowW'(2160);
-    cfg.clip_l = ResetClip;
-    for (int k = 0; k < Knots; k++) begin
-      cfg.pwl_l[k] = (k == Knots - 1) ? 16'hFFFF : LinW'(2048 * k);
-      cfg.pwl_s[k] = (k == Knots - 1) ? 16'hFFFF : LinW'(2048 * k);
-    end
-    cfg.ratio = 13'd256;
-    cfg.ratio_sq = 18'd256;
-    cfg.knee = 16'hC000;
-    cfg.knee_log2 = 4'd12;
-    cfg.noise_a_l = 16'd256;
-    cfg.noise_a_s = 16'd256;
-    cfg.noise_b_l = 16'd16;
-    cfg.noise_b_s = 16'd16;
-    cfg.comp_g = 16'd4096;
-    cfg.comp_o = 24'd256;
-    cfg.comp_c0 = 15'd16;
-    cfg.comp_ginv = 24'd4096;
-    cfg.nr_cknee = 12'd4095;
-    cfg.tnr_scale_lo = 12'd256;
-    cfg.tnr_scale_hi = 12'd256;
-    for (int i = 0; i < LutN; i++) begin
-      cfg.blend_lut[i] = 9'd256;
-      cfg.snr_rw[i] = 8'd255;
-    end
-    cfg.snr_scale_lo = 12'd256;
-    cfg.snr_scale_hi = 12'd256;
-    cfg.snr_sw = {8'd128, 8'd64, 8'd128, 8'd255};
-    cfg.zone_w = 12'd240;
-    cfg.zone_h = 12'd240;
-    return cfg;
-  endfunction
+  localparam inu_cfg_t ResetCfg = reset_cfg(ColW'(MAX_WIDTH), IN_BITS);
 
   // ADDRESS DECODE
   logic [5:0] knot;
@@ -273,41 +231,17 @@ module inu_csr_cfg
     end
   end
 
-  // REGISTER SETS
-  // A grant copies the pending set with APPLY and the newest context without it, so the newest
-  // context always holds the last committed settings. The pending set is copied as it was
-  // before a write of the same cycle.
-  inu_ctx_arr_t ctx_q;
-  logic [CtxW-1:0] newest_q;
-  inu_cfg_t newest;
-  inu_cfg_t fresh;
-
-  assign newest = ctx_q[newest_q];
-  assign fresh  = apply_i ? pending_q : newest;
-
+  // PENDING SET
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= reset_cfg();
-      for (int c = 0; c < CtxN; c++) begin
-        ctx_q[c] <= reset_cfg();
-      end
-      newest_q <= '0;
+      pending_q <= ResetCfg;
     end else begin
       pending_q <= pending_d;
-      if (grant_i) begin
-        ctx_q[grant_idx_i] <= fresh;
-        newest_q <= grant_idx_i;
-      end
     end
   end
 
-  assign ctx_o   = ctx_q;
-  assign alloc_o = alloc_fields(fresh);
+  assign pending_o = pending_q;
 
   `INU_ASSERT(write_only_mapped, we_i |-> hit_o)
-  `INU_ASSERT(newest_range, newest_q < CtxW'(CtxN))
-  `INU_ASSERT(grant_range, grant_i |-> (grant_idx_i < CtxW'(CtxN)))
-  `INU_ASSERT(committed_only_at_commit, !(grant_i && apply_i) |=> $stable(newest))
-  `INU_ASSERT(commit_takes_pending, (grant_i && apply_i) |=> (newest == $past(pending_q)))
 
 endmodule

@@ -135,8 +135,19 @@ module tb_csr;
       .irq_o            (irq)
   );
 
-  // The contexts are internal to inu_csr since each unit gets its own fields
-  assign ctx_cfg = dut.ctx_cfg;
+  // The contexts are internal to inu_csr since each unit gets its own fields. They sit in its
+  // two context partitions and hold no stagger, which only the alloc fields of the newest
+  // context need, so the rebuilt contexts read it as zero.
+  always_comb begin
+    for (int c = 0; c < CtxN; c++) begin
+      ctx_cfg[c] = filter_cfg(dut.u_sets_filter.ctx_q[c]);
+      ctx_cfg[c].black_l = dut.u_sets_input.ctx_q[c].black_l;
+      ctx_cfg[c].black_s = dut.u_sets_input.ctx_q[c].black_s;
+      ctx_cfg[c].clip_l = dut.u_sets_input.ctx_q[c].clip_l;
+      ctx_cfg[c].pwl_l = dut.u_sets_input.ctx_q[c].pwl_l;
+      ctx_cfg[c].pwl_s = dut.u_sets_input.ctx_q[c].pwl_s;
+    end
+  end
   assign ctx_stagger = alloc_cfg.stagger;
 
   // STATISTICS STUB
@@ -409,6 +420,14 @@ module tb_csr;
 
   function automatic inu_cfg_t expected_cfg();
     return cfg_of(model);
+  endfunction
+
+  // What a context holds of a register set
+  function automatic inu_cfg_t held(input inu_cfg_t c);
+    inu_cfg_t h;
+    h = c;
+    h.stagger = '0;
+    return h;
   endfunction
 
   // Fields of a register set from its words, by the masks and shifts of the header
@@ -943,7 +962,7 @@ module tb_csr;
     model_reset();
     first_cfg = expected_cfg();
     model = saved;
-    check(ctx_cfg[0] == first_cfg, "context without APPLY takes the reset set");
+    check(ctx_cfg[0] == held(first_cfg), "context without APPLY takes the reset set");
     pulse_drop(0);
 
     // commit takes the pending set as it was before a write of the same cycle
@@ -955,20 +974,20 @@ module tb_csr;
     idx = int'(ctx_alloc_idx);
     wr(12'(INU_REG_RATIO), ratio_new);
     model[INU_REG_RATIO>>2] = ratio_new;
-    check(ctx_cfg[idx] == first_cfg, "context after commit with a same-cycle write");
+    check(ctx_cfg[idx] == held(first_cfg), "context after commit with a same-cycle write");
     expect_rd(12'(INU_REG_RATIO), ratio_new, "pending keeps the same-cycle write");
     expect_rd(12'(INU_REG_CTRL), 32'h0, "APPLY cleared by commit");
     // no APPLY: the next context takes the committed set, without the later write
     idx = int'(ctx_alloc_idx);
     pulse_alloc();
-    check(ctx_cfg[idx] == first_cfg, "committed set holds until the next APPLY");
+    check(ctx_cfg[idx] == held(first_cfg), "committed set holds until the next APPLY");
     // APPLY written in the commit cycle stays set for the next start of frame
     second_cfg = expected_cfg();
     wr(12'(INU_REG_CTRL), INU_CTRL_APPLY_MASK);
     side_alloc = 1'b1;
     idx = int'(ctx_alloc_idx);
     wr(12'(INU_REG_CTRL), INU_CTRL_APPLY_MASK);
-    check(ctx_cfg[idx] == second_cfg, "commit with APPLY rewritten");
+    check(ctx_cfg[idx] == held(second_cfg), "commit with APPLY rewritten");
     expect_rd(12'(INU_REG_CTRL), INU_CTRL_APPLY_MASK, "APPLY written in the commit cycle");
     check(!ctx_alloc_ok, "three contexts busy");
     // an allocation without a free context commits nothing
@@ -977,7 +996,7 @@ module tb_csr;
     for (int c = 0; c < 3; c++) pulse_drop(c);
     idx = int'(ctx_alloc_idx);
     pulse_alloc();
-    check(ctx_cfg[idx] == second_cfg, "second commit");
+    check(ctx_cfg[idx] == held(second_cfg), "second commit");
     expect_rd(12'(INU_REG_CTRL), 32'h0, "APPLY cleared");
     pulse_drop(idx);
   endtask
