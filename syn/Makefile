@@ -8,6 +8,7 @@ UNITS := inu_rx inu_stg inu_mem inu_mrg inu_tnr inu_snr inu_stat inu_csr
 # module that its top instantiates, laid out as its own top with the unit's port budgets
 PARTITIONS_inu_tnr := inu_tnr_front inu_tnr_back inu_tnr_ctrl
 PARTITIONS_inu_snr := inu_snr_front inu_snr_range inu_snr_mean
+PARTITIONS_inu_csr := inu_csr_bus inu_csr_sets_filter inu_csr_sets_input
 PARTITIONS := $(strip $(foreach u,$(UNITS),$(PARTITIONS_$(u))))
 LAYOUTS := $(foreach u,$(UNITS),$(or $(PARTITIONS_$(u)),$(u)))
 PNR_TOPS := $(UNITS) $(PARTITIONS)

@@ -59,8 +59,9 @@ export HOLD_BUFFER_PERCENT = 60
 export HOLD_MAX_PASSES = 40000
 export PLACE_DENSITY = 0.55
 # At 44% and this density the first pass of detailed routing of inu_csr, whose selects are
-# dense multiplexers, left 13,889 violations, so inu_csr spreads its cells.
-ifeq ($(UNIT),inu_csr)
+# dense multiplexers, left 13,889 violations, so inu_csr spreads its cells. Its two context
+# partitions hold those selects and the contexts behind them, so they spread theirs as well.
+ifneq ($(filter $(UNIT),inu_csr inu_csr_sets_filter inu_csr_sets_input),)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.40
 endif

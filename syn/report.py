@@ -268,6 +268,15 @@ def listed_paths(text, tops):
         if (source, sink) in listed[unit]:
             fail(f"path {source} -> {sink} of {unit} listed twice")
         listed[unit].add((source, sink))
+    # A partition keeps the port names of its unit. It may carry a path of its unit, which
+    # the unit's links need, but never one of its own between two partitions.
+    for top in listed:
+        if top in UNITS:
+            continue
+        unit = next(name for name in UNITS if top.startswith(name + "_"))
+        for source, sink in sorted(listed[top] - listed[unit]):
+            fail(f"path {source} -> {sink} listed for partition {top} but not for its unit "
+                 f"{unit}")
     return listed
 
 

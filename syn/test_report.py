@@ -371,6 +371,12 @@ def replaced(files, name, old, new, count=1):
     return files
 
 
+def appended(files, name, text):
+    files = dict(files)
+    files[name] += text
+    return files
+
+
 def without(files, name):
     files = dict(files)
     del files[name]
@@ -484,6 +490,33 @@ def test_synth_listed_paths():
            "FAIL", "unparsed line in the list-table")
     expect(run_synth(replaced(good, "architecture.rst", "``inu_mem``", "``inu_memory``")), "FAIL",
            "unknown unit or partition inu_memory")
+
+
+def partition_row(unit, source, sink):
+    return f"   * - ``{unit}``\n     - ``{source}``\n     - ``{sink}``\n     - As above.\n"
+
+
+def test_synth_partition_paths():
+    good = synth_inputs()
+    row = partition_row("inu_snr", "in_i", "in_ready_o")
+    end = "\nPartitions\n"
+    # A path of the unit that one of its partitions carries
+    carried = replaced(good, "architecture.rst", end,
+                       row + partition_row("inu_snr_mean", "in_i", "in_ready_o") + end)
+    carried = appended(carried, "port_paths.txt",
+                       "path inu_snr in_i in_ready_o\npath inu_snr_mean in_i in_ready_o\n")
+    expect(run_synth(carried), "met")
+    # A path between partitions that the unit does not have
+    inner = replaced(good, "architecture.rst", end,
+                     partition_row("inu_snr_mean", "in_i", "in_ready_o") + end)
+    inner = appended(inner, "port_paths.txt", "path inu_snr_mean in_i in_ready_o\n")
+    expect(run_synth(inner), "FAIL",
+           "path in_i -> in_ready_o listed for partition inu_snr_mean but not for its unit inu_snr")
+    # A path of the unit that a partition has but the note does not list against it
+    unlisted = replaced(good, "architecture.rst", end, row + end)
+    unlisted = appended(unlisted, "port_paths.txt",
+                        "path inu_snr in_i in_ready_o\npath inu_snr_mean in_i in_ready_o\n")
+    expect(run_synth(unlisted), "MISSED", "unlisted path in inu_snr_mean: in_i -> in_ready_o")
 
 
 def test_real_architecture_note():
