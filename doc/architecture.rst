@@ -102,7 +102,7 @@ Contexts. ``inu_rx`` asks ``inu_csr`` for a context at each accepted long start 
 Settings distribution
 ---------------------
 
-``inu_csr`` holds the register set four times: the pending set that firmware writes and the three frame contexts. There is no separate committed set. The newest context (the one granted last) holds exactly what the committed set would hold, so a grant copies the pending set when ``APPLY`` is set and the newest context otherwise. After reset every context holds the register defaults and context 0 counts as the newest, so the first grant without ``APPLY`` commits the defaults as before.
+``inu_csr`` holds the register set four times: the pending set that firmware writes and the three frame contexts. There is no separate committed set. The newest context (the one granted last) holds exactly what the committed set would hold, so a grant copies the pending set when ``APPLY`` is set and the newest context otherwise. After reset every context holds the register defaults and context 0 counts as the newest, so the first grant without ``APPLY`` commits the defaults as before. A context keeps every field except ``STAGGER``, which only the alloc fields of a grant read, and those come from a register of their own (Partitions).
 
 Every consumer of settings gets its own fields of one context through a packed struct of the package and names that context with a select of ``CtxW`` bits. The consumers are:
 
@@ -158,7 +158,7 @@ The spatial filter's tap weight is the product of a spatial weight per tap class
 Paths through a unit
 --------------------
 
-Every unit, or every partition of a partitioned unit, is laid out as its own top, with 880 ps of each cycle given to the logic outside each port. A combinational path from an input port to an output port of a unit therefore gets what the two port budgets leave: 2,222 ps less 50 ps of setup uncertainty and twice 880 ps, which is 412 ps, and it fails as soon as the units that drive and take it sit apart. The units have no such path except those below, which their links need, each a few gates deep, and the partitions have none. ``make synth`` counts the paths on the RTL of every unit and partition (``syn/port_paths.tcl``, memories mapped to flip-flops so that only asynchronous reads count) and fails when they differ from this table. The chain from the merge's output register through ``inu_stat`` and ``inu_csr`` back into the statistics read of ``inu_stat`` crosses three units in one cycle, and only the timing of the whole top in ``make synth`` checks it.
+Every unit, or every partition of a partitioned unit, is laid out as its own top, with 880 ps of each cycle given to the logic outside each port. A combinational path from an input port to an output port of a unit therefore gets what the two port budgets leave: 2,222 ps less 50 ps of setup uncertainty and twice 880 ps, which is 412 ps, and it fails as soon as the units that drive and take it sit apart. The units have no such path except those below, which their links need, each a few gates deep. A partition has none except the paths of its unit that pass through it, which keep their port names. ``inu_csr_bus`` holds the APB sequencer of ``inu_csr`` and therefore carries its six paths, and every other partition has none. ``make synth`` counts the paths on the RTL of every unit and partition (``syn/port_paths.tcl``, memories mapped to flip-flops so that only asynchronous reads count) and fails when they differ from this table or when the table lists a path for a partition that it does not list for the unit. The chain from the merge's output register through ``inu_stat`` and ``inu_csr`` back into the statistics read of ``inu_stat`` crosses three units in one cycle, and only the timing of the whole top in ``make synth`` checks it.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +235,30 @@ Every unit, or every partition of a partitioned unit, is laid out as its own top
      - ``paddr_i``
      - ``stat_rd_idx_o``
      - The bin or zone index is the word address of the setup phase.
+   * - ``inu_csr_bus``
+     - ``psel_i``
+     - ``stat_rd_req_o``
+     - The path of ``inu_csr`` through the APB sequencer, which sits in this partition.
+   * - ``inu_csr_bus``
+     - ``paddr_i``
+     - ``stat_rd_req_o``
+     - As above.
+   * - ``inu_csr_bus``
+     - ``pwrite_i``
+     - ``stat_rd_req_o``
+     - As above.
+   * - ``inu_csr_bus``
+     - ``stat_publish_i``
+     - ``stat_rd_req_o``
+     - As above.
+   * - ``inu_csr_bus``
+     - ``stat_bank_valid_i``
+     - ``stat_rd_req_o``
+     - As above.
+   * - ``inu_csr_bus``
+     - ``paddr_i``
+     - ``stat_rd_idx_o``
+     - As above.
 
 Partitions
 ----------
@@ -284,6 +308,36 @@ The weight table starts on the cycle that the frame's first beat is taken, as be
 The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``. In ``make synth`` the partitions have 178, 425 and 385 input bits and 206, 103 and 363 output bits in the order of the table, and no input-to-output path. The blend pipeline still moves as one, under the enable formed from the output FIFO's level and the writer's room flag. Both are flip-flops, and each partition forms its own copy of the enable from them, so only the two levels cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
 
 Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flops. The front gets the input FIFO, because the compander's first multiply must start at a flop, and it registers the compander set of the read buffer from the record that the frame control selects at the frame's setup. Each setting that feeds arithmetic is registered in the partition that computes with it. The cut between front and back sits after stage 2, whose slope product leaves a register, so the back's first stage is only a clamp. The cuts add no cycle, and the latencies of the filter are those of the unit before the cut.
+
+``inu_csr`` has three partitions. As one top it had about 54,800 cells and 8,179 flip-flops, and its detailed routing needed 17 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partition
+     - Contents
+     - Input bits
+     - Output bits
+   * - ``inu_csr_bus``
+     - APB sequencer and response, pending set with its read view and write (``inu_csr_cfg``), ``inu_csr_ctx`` (allocation, holds, error bits), ``inu_csr_regs``, ``inu_csr_div``, the alloc fields of the newest context
+     - 193
+     - 2,082
+   * - ``inu_csr_sets_filter``
+     - Three contexts of the fields of ``inu_stg``, ``inu_mrg`` (both selects), ``inu_tnr``, ``inu_snr`` and ``inu_stat``, 851 bits each, the newest-context pointer and the six selects of these consumers
+     - 870
+     - 973
+   * - ``inu_csr_sets_input``
+     - Three contexts of the conditioning fields of ``inu_rx``, 1,098 bits each, the newest-context pointer and the conditioning select
+     - 1,107
+     - 1,098
+
+The port bits are those that ``syn/port_paths.tcl`` counts, and the partitions have not yet been laid out. Each context partition holds only the fields of its own consumers, and consumers that share fields share a partition: width and height (``inu_stg``, ``inu_mrg``, ``inu_tnr``), the compander and noise-scale fields (``inu_tnr``, ``inu_snr``) and ``GREEN_ODD`` (``inu_snr``, ``inu_stat``). No field is held in both. The conditioning fields alone outweigh all the others, so they take a partition of their own. Generic synthesis of each partition alone in Yosys (``synth -flatten``) gives 9,164, 12,429 and 15,384 cells, against 33,061 for the unit, so the largest partition has 47% of the unit's cells.
+
+The pending fields reach the context partitions as packed structs of the package (``inu_filter_set_t`` and ``inu_cond_cfg_t``), so no partition has an input pin that it does not read. Every signal across a cut leaves a flip-flop of ``inu_csr_bus`` (the pending fields and ``APPLY``), except the allocation index and its ok, which are logic of the hold flip-flops. Each context partition forms the grant from ``ctx_alloc_i`` and these two, copies the pending fields or its newest context into the granted context as before, and registers the selects of its consumers. No output of a context partition therefore depends on one of its inputs, and the unit is cycle for cycle what it was as one module.
+
+The alloc fields that a grant commits (``alloc_cfg_o``) were taken from the newest context, which now sits in another partition. ``inu_csr_bus`` therefore keeps its own register of the newest context's width, height and stagger (32 flip-flops, reset to the register defaults) and loads it at every grant with what the grant commits, so ``alloc_cfg_o`` shows the pending fields while ``APPLY`` is set and that register otherwise. It is thus a function of flip-flops of this partition, and equal in every cycle to its value before the cut. The contexts no longer hold ``STAGGER``, which no consumer reads, so the storage grows by 11 flip-flops net. Each context partition keeps its own newest-context pointer, a second copy of 2 flip-flops that synthesis of the whole unit merges.
+
+The context partitions are placed at 25% utilization with a placement density of 0.40, as the unit was, because they hold the selects that crowded its routing. ``inu_csr_bus`` uses the defaults. The shadowing assertions follow the signals: ``ctx_only_at_grant`` sits in each context partition, and ``grant_only_unheld`` in ``inu_csr`` checks from the unit's ports that a grant never names a context whose frame still holds it.
 
 Ingress and pairing
 -------------------

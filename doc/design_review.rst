@@ -21,7 +21,7 @@ First review
    * - R2. At 64x8 and stagger 0 the join starts a frame after the next long start of frame has committed new settings, so the merge scales frame f by frame f+1's ratio.
      - high
      - Three frame contexts, allocated at each long start of frame, the index carried on every beat.
-     - ``regs_b2b`` (settings changed on each of eight back-to-back frames) and the ``inu_csr`` unit test (a context takes the last committed settings and changes only at an allocation), with the shadowing assertions of ``inu_csr`` (``ctx_only_at_grant``, ``ctx_stable_while_held``) on in both
+     - ``regs_b2b`` (settings changed on each of eight back-to-back frames) and the ``inu_csr`` unit test (a context takes the last committed settings and changes only at an allocation), with the shadowing assertions of ``inu_csr`` and its context partitions (``ctx_only_at_grant``, ``grant_only_unheld``) on in both
    * - R3. An auto-exposure change of the noise model decodes a static reference with the wrong compander, leaving a bias of about 0.7 sigma. A WIDTH change reads the wrong rows.
      - high
      - Each reference buffer keeps the settings it was written with. Decoding and the difference use them. A change of WIDTH, HEIGHT or base bypasses the filter.

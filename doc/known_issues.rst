@@ -15,10 +15,10 @@ Targets
 Layout and gate-level check
 ---------------------------
 
-The layout runs unit by unit, and partition by partition for ``inu_snr`` and ``inu_tnr``, each as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). The runs are in the README (Layout), and release 1.0 is not declared because of the first item below.
+The layout runs unit by unit, and partition by partition for ``inu_snr``, ``inu_tnr`` and ``inu_csr``, each as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). The runs are in the README (Layout), and release 1.0 is not declared because of the first item below.
 
-- ``inu_stg``, ``inu_mrg``, ``inu_csr``, ``inu_snr_mean`` and ``inu_tnr_front`` have no layout with the present constraints, whose minimum port delays now make the two sides of a unit boundary add up. Every layout had to be run again with them, and the time and memory given to the runs reached only the other units and partitions. None of the missing ones has had an attempt with these constraints. ``inu_mrg``, ``inu_snr_mean`` and ``inu_tnr_front`` met every criterion with the earlier constraints on the present RTL. ``inu_stg`` (its ring reader now reads ahead of the join) and ``inu_csr`` were never laid out whole on their present RTL. Earlier runs took over 14 GB in detailed routing for ``inu_stg`` at 25% utilization, and 17 GB for ``inu_csr`` at 44%, where two attempts did not finish detailed routing (13,889 violations after the first pass). ``inu_csr`` now spreads its cells (25%, density 0.40) and must have the machine to itself. If it does not fit at 25%, it must be laid out as partitions like ``inu_snr`` and ``inu_tnr``.
-- A unit laid out as partitions is never routed whole, so the wires between its partitions are timed only by ``make synth``, on the whole top before placement. Each partition meets its port budgets, and every signal between partitions leaves a register except the input ready of ``inu_snr``, which crosses from ``inu_snr_front`` into the table counter of ``inu_snr_mean``. The budgets would accept up to 2,584 ps on that path, which has 2,172 ps, and only its short logic on each side keeps it well inside (design review, Review of the frame end, the shared select and the partitions).
+- ``inu_stg``, ``inu_mrg``, ``inu_snr_mean``, ``inu_tnr_front`` and the three partitions of ``inu_csr`` have no layout with the present constraints, whose minimum port delays now make the two sides of a unit boundary add up. Every layout had to be run again with them, and the time and memory given to the runs reached only the other units and partitions. None of the missing ones has had an attempt with these constraints. ``inu_mrg``, ``inu_snr_mean`` and ``inu_tnr_front`` met every criterion with the earlier constraints on the present RTL. ``inu_stg`` (its ring reader now reads ahead of the join) and ``inu_csr`` were never laid out whole on their present RTL. Earlier runs took over 14 GB in detailed routing for ``inu_stg`` at 25% utilization, and 17 GB for ``inu_csr`` at 44%, where two attempts did not finish detailed routing (13,889 violations after the first pass). ``inu_csr`` is therefore now laid out as three partitions (architecture note, Partitions), of which the two that hold the contexts and selects keep 25% and density 0.40. None of the three has been laid out yet.
+- A unit laid out as partitions is never routed whole, so the wires between its partitions are timed only by ``make synth``, on the whole top before placement. Each partition meets its port budgets, and every signal between partitions leaves a register except the input ready of ``inu_snr``, which crosses from ``inu_snr_front`` into the table counter of ``inu_snr_mean``, and the allocation index and ok of ``inu_csr``, which are logic of the hold flip-flops of ``inu_csr_bus`` and end in the context writes of both context partitions. The budgets would accept up to 2,584 ps on that path, which has 2,172 ps, and only its short logic on each side keeps it well inside (design review, Review of the frame end, the shared select and the partitions).
 - ``make pnr`` counts a net as routed when it has a wire, and does not check that the wire reaches every pin of the net. An open inside a routed net is caught only where the router or the flow reports it.
 - Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.
 - ``make synth`` is not repeatable to the cell: three runs on the present RTL gave 86,254, 86,351 and 86,607 cells for ``inu_snr`` and 32,696 and 32,781 for ``inu_mrg``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.
@@ -30,7 +30,7 @@ Area
 
 The block goes into a SoC where SRAM is the largest cost, so these units are listed because their logic area is out of proportion to their job (figures from ``make synth``, standard cells only).
 
-- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,179 flip-flops, 54,837 cells and 7,120 µm² or 18% of the standard-cell area. Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
+- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,179 flip-flops, 54,837 cells and 7,120 µm² or 18% of the standard-cell area. Its partitions added 11 flip-flops net (architecture note, Partitions), and ``make synth`` has not been run on them. Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
 - ``inu_tnr`` takes 11,198 µm² (28%) with 11,816 flip-flops, now in three partitions for layout. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
 - ``inu_snr`` takes 10,826 µm² and 86,607 cells, now in three partitions for layout. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
 

@@ -14,10 +14,11 @@ The table
 
 Lines move as the RTL changes, so the script finds a row's line again by its old text, compared with whitespace collapsed. Where the text occurs more than once, the occurrence nearest to the recorded line number is taken. Each result line prints the line number that was used.
 
-Two rows needed this after the RTL changed under them, and one left the table:
+Two rows needed this after the RTL changed under them, two changed file, and one left the table:
 
 - Row 10 (``ar_valid_q <= 1'b0;`` in inu_mem) now occurs twice. The nearest occurrence is the reset branch, which is the line that was drawn.
 - Row 26 (``zone_q <= 1'b0;`` in inu_csr) was realigned by the formatter.
+- Rows 24 and 26 name ``rtl/csr/inu_csr_bus.sv`` instead of ``rtl/csr/inu_csr.sv``, because the APB sequencer moved into that partition when inu_csr was partitioned. Their line text is unchanged.
 - Row 20 (``zone_issue`` in inu_stat) left the table, because its line was rewritten when the statistics read was pipelined and its old text no longer exists. A later draw added row 31 in inu_stat in its place.
 
 Verdicts
@@ -194,7 +195,7 @@ Every proof is an eqy file in ``dv/mutants/eqy/``, named after its row. It reads
 
 - Row 2 (inu_rx_exposure). ``past_eol_q`` is read only together with ``in_line_q``, and every cycle that sets ``in_line_q`` also writes ``past_eol_q``, so its reset value never reaches an output. Because the equivalence rests on that invariant, ``past_eol_q``, ``in_line_q`` and their next-state nets are left out of the matching. One partition then holds both registers of both designs. The sat strategy (induction at depth 5) proves it and every other partition. An sby strategy with ``abc pdr`` follows as a fallback for a partition that induction cannot close, and was the only strategy of this file before. It proves every partition as well, in about half again the time.
 - Row 18 (inu_snr_front). At ``t - y + 4`` equal to 4 both branches of the clamp give 4. The submodules of inu_snr_front are the same text in both designs and are black boxes, which keeps the proof to that module. The sat strategy proves it in well under a minute.
-- Row 26 (inu_csr). ``zone_q`` is read only in the ``ST_STAT`` state of the APB sequencer, and every step into ``ST_STAT`` loads it, so its reset value never reaches an output. As for row 2, ``zone_q``, ``state_q`` and their next-state nets leave the matching, so that one partition holds both registers of both designs, and the submodules are black boxes. The sat strategy proves every partition in 19 s. Run on a copy that also loads ``zone_q`` from the histogram decode instead of the zone decode, the file reports ``div_start``, ``prdata_d`` and ``pready_d`` as not equivalent.
+- Row 26 (inu_csr_bus). ``zone_q`` is read only in the ``ST_STAT`` state of the APB sequencer, and every step into ``ST_STAT`` loads it, so its reset value never reaches an output. As for row 2, ``zone_q``, ``state_q`` and their next-state nets leave the matching, so that one partition holds both registers of both designs, and the submodules are black boxes. The file reads inu_csr_bus, which holds the sequencer since inu_csr was partitioned. The sat strategy proves every partition except the one of ``stat_rd_req_o``, which the pdr strategy proves, in under two minutes in all. Run on a copy that also loads ``zone_q`` from the histogram decode instead of the zone decode, the file reports ``begin_xfer``, ``div_start``, ``prdata_d``, ``pready_d``, ``pslverr_d`` and ``stat_rd_req_o`` as not equivalent. Both runs of the file on inu_csr_bus were made by hand, outside ``make mutants``.
 - Row 27 (inu_tnr). ``rd_take`` feeds only the ``reads_inside_read_buffer`` assertion. The RTL is read without ``SYNTHESIS``, so the mutated net is elaborated. Yosys drops concurrent assertions on reading, the net then drives nothing, and the sat strategy proves equality, with the submodules as black boxes.
 
 We checked that the setups can fail, outside ``make mutants``. Run on the mutant of row 17 (``step_flush``, same module), the row 18 file reported the ``step_flush`` partition as not equivalent, when it still read the whole of inu_snr. The row 2 file run on a copy where the reset value of ``in_line_q`` is 1 instead fails on ``cnt_next`` and ``abort_d``.

@@ -154,23 +154,23 @@ The testbenches of ``make test`` are built with the concurrent assertions of the
      - Module
      - States
    * - ``committed_only_at_commit``
-     - ``inu_csr_cfg``
-     - The newest context holds its settings in every cycle without a commit, also when a grant without ``APPLY`` makes another context the newest. The newest context stands for the committed set.
+     - ``inu_csr_sets_filter``, ``inu_csr_sets_input``, ``inu_csr_bus``
+     - The newest context holds its settings in every cycle without a commit, also when a grant without ``APPLY`` makes another context the newest. The newest context stands for the committed set. In ``inu_csr_bus`` the same holds for its register of the newest context's alloc fields.
    * - ``commit_takes_pending``
-     - ``inu_csr_cfg``
-     - A commit copies the pending set as it was before a write of the same cycle into the granted context, which becomes the newest.
+     - ``inu_csr_sets_filter``, ``inu_csr_sets_input``, ``inu_csr_bus``
+     - A commit copies the pending set as it was before a write of the same cycle into the granted context, which becomes the newest, and its alloc fields into the register of ``inu_csr_bus``.
    * - ``commit_at_start_of_frame``
-     - ``inu_csr``
+     - ``inu_csr_bus``
      - A commit happens only at a start of frame.
    * - ``apply_taken_at_start_of_frame``
-     - ``inu_csr``
+     - ``inu_csr_bus``
      - A start of frame with ``APPLY`` pending commits.
    * - ``ctx_only_at_grant``
-     - ``inu_csr``, per context
+     - ``inu_csr_sets_filter``, ``inu_csr_sets_input``, per context
      - A context holds in every cycle in which it is not granted.
-   * - ``ctx_stable_while_held``
+   * - ``grant_only_unheld``
      - ``inu_csr``, per context
-     - A context holds while its frame holds it.
+     - A grant never names a context that its frame still holds, so with ``ctx_only_at_grant`` a context holds while its frame holds it.
 
 Reset
 -----

@@ -238,7 +238,7 @@ Verification
      - met. Read once is checked by assertions, the memory model and ``make model``, not by the queue proof, whose harness assumes it
    * - Shadowed registers change only at start of frame.
      - Interface: Configuration and shadowing
-     - ``unit/csr`` (a context takes the last committed settings and changes only at an allocation, and every consumer's settings struct shows in every cycle the context that its select named in the cycle before, checked against contexts rebuilt from the register writes), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact). Assertions ``committed_only_at_commit`` and ``commit_takes_pending`` of ``inu_csr_cfg``, ``commit_at_start_of_frame``, ``apply_taken_at_start_of_frame``, ``ctx_only_at_grant`` and ``ctx_stable_while_held`` of ``inu_csr``, on in every case.
+     - ``unit/csr`` (a context takes the last committed settings and changes only at an allocation, and every consumer's settings struct shows in every cycle the context that its select named in the cycle before, checked against contexts rebuilt from the register writes), ``regs_b2b`` (settings change on each of eight back-to-back frames, output exact). Assertions ``committed_only_at_commit`` and ``commit_takes_pending`` of ``inu_csr_bus`` and of both context partitions, ``commit_at_start_of_frame`` and ``apply_taken_at_start_of_frame`` of ``inu_csr_bus``, ``ctx_only_at_grant`` of both context partitions and ``grant_only_unheld`` of ``inu_csr``, on in every case.
      -
      - met
    * - Corner cases: stagger 0 and 64.
@@ -312,7 +312,7 @@ Sign-off
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
      - ``make pnr``, whose report ``syn/test_report`` checks on synthetic flow reports in ``make test`` (a missing step, log, report line, corner or path report fails it).
-     - ``inu_rx``, ``inu_mem``, ``inu_mrg``, ``inu_stat``, ``inu_snr_range``, ``inu_snr_mean``, ``inu_tnr_front`` and ``inu_tnr_ctrl`` routed on the present RTL with 0 DRC violations and setup, hold, recovery and removal met at WC and BC. ``inu_stg``, ``inu_csr``, ``inu_snr_front`` and ``inu_tnr_back`` not yet laid out on the present RTL. ``inu_snr`` and ``inu_tnr`` run as three partitions each
+     - ``inu_rx``, ``inu_mem``, ``inu_mrg``, ``inu_stat``, ``inu_snr_range``, ``inu_snr_mean``, ``inu_tnr_front`` and ``inu_tnr_ctrl`` routed on the present RTL with 0 DRC violations and setup, hold, recovery and removal met at WC and BC. ``inu_stg``, the three partitions of ``inu_csr``, ``inu_snr_front`` and ``inu_tnr_back`` not yet laid out on the present RTL. ``inu_snr``, ``inu_tnr`` and ``inu_csr`` run as three partitions each
      - missed (README: Layout, and Known issues)
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
      - README: Measured results

@@ -53,7 +53,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 | `make mutants` | the 30 one-line RTL mutants of `dv/mutants/mutants.tsv`, each against the one test its row names (note Mutants) |
 | `make model` | Rumur model checks of the ring and reference ordering, and of the ring reader pipeline cycle by cycle, outside CI (note Model check of the memory ordering rules) |
 | `make synth` | ASAP7 synthesis of the default build with the storage, timing and per-unit area report, the port bits of every unit and partition, and their input-to-output paths checked against the architecture note, outside CI |
-| `make pnr` | the OpenROAD flow to a routed layout, unit by unit (`UNIT=inu_stat`), or partition by partition for `inu_tnr` and `inu_snr` (`UNIT=inu_tnr_front`), all of them without `UNIT`, with the timing of both corners and the layout report, outside CI |
+| `make pnr` | the OpenROAD flow to a routed layout, unit by unit (`UNIT=inu_stat`), or partition by partition for `inu_tnr`, `inu_snr` and `inu_csr` (`UNIT=inu_tnr_front`), all of them without `UNIT`, with the timing of both corners and the layout report, outside CI |
 | `make gls` | reset from unknown state, then the `gls_smoke` case against the reference model, on the `make synth` netlist in Icarus, outside CI |
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
@@ -76,8 +76,8 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | calculation: 450 MHz / (3,840 x 2,250 cycles), see known issues |
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.2 kbit (464,896 macro bits in 41 macros, 37,332 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +540.5 ps | `make synth` |
-| Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions | `make synth` |
-| Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl`; `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean` and `inu_tnr_front` not yet run with the present constraints (see Layout below) | `make pnr` |
+| Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions of `inu_tnr` and `inu_snr`. The partitions of `inu_csr` were checked by `syn/port_paths.tcl` alone: the six paths of `inu_csr` in `inu_csr_bus`, as listed, and none in the other two | `make synth` |
+| Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl`; `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the three partitions of `inu_csr` not yet run with the present constraints (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 39 s, run 96 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,755 cycles, 512 of 512 output beats compared with the reference model, 195 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 43 s, run 843 s) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.7% lines, 99.4% branches, 19 of 19 cover points of the test plan, 22 of 22 RTL cover statements | `make coverage` |
@@ -111,9 +111,9 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The two sides of a unit boundary share the minimum delay: an output must hold its data for 16 ps past the clock (output minimum -16 ps) and an input counts on exactly that (input minimum 16 ps), half the fastest clock-to-output delay of the library's flip-flops at the BC corner, so hold across the boundary is signed off by the units on both sides. Hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
 
-Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and `inu_csr` 25% with a placement density of 0.40 for its dense selects. `inu_mrg` repairs hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left edge to the macros. `syn/config.mk` gives the reason for each.
+Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and the two context partitions of `inu_csr` 25% with a placement density of 0.40 for their dense selects. `inu_mrg` repairs hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left edge to the macros. `syn/config.mk` gives the reason for each.
 
-`inu_snr` and `inu_tnr` are too large to route in 24 GB as one top (about 86,000 and 80,000 cells, and detailed routing needs about 0.3 GB per thousand cells), so each is laid out as three partitions (architecture note, Partitions). A partition is laid out as its own top from the same `syn/config.mk` and `syn/constraint.sdc`, with the same port budgets, and `make synth` finds no input-to-output path in any partition. The other six units run whole.
+`inu_snr`, `inu_tnr` and `inu_csr` are too large to route in 24 GB as one top (about 86,000, 80,000 and 55,000 cells, and detailed routing needs about 0.3 GB per thousand cells), so each is laid out as three partitions (architecture note, Partitions). A partition is laid out as its own top from the same `syn/config.mk` and `syn/constraint.sdc`, with the same port budgets. No partition has an input-to-output path except the six paths of `inu_csr` that pass through its APB sequencer in `inu_csr_bus`. The other five units run whole.
 
 `syn/report.py` gives a unit or partition met only when every net is routed, the router reports no DRC violation, setup, hold, recovery and removal have no negative slack at WC and BC, and the reset reaches recovery and removal checks at both corners. A missing or failed step, log, report line or path report, an untimed cell or a corner without a timed path fails the report instead of passing it, and `syn/test_report.py` runs each of these cases in `make test`.
 
@@ -126,7 +126,9 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | inu_mem | 1 | present | 3,333 | 53% | +103.5 / +263.9 | +20.2 / +6.9 | +1,043.6 / +15.4 | 0 of 4,088 | 0 | 0.20, 1.8 | met |
 | inu_mrg | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
 | inu_stat | 1 | present | 12,850 | 42% | +203.8 / +312.8 | +31.2 / +10.9 | +793.1 / +29.4 | 0 of 14,740 | 0 | 1.37, 5.8 | met |
-| inu_csr | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_csr_bus | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_csr_sets_filter | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_csr_sets_input | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
 | inu_snr_front | 1 | present | 30,838 | 41% | +455.8 / +887.3 | +16.3 / +9.5 | +906.3 / +30.9 | 0 of 31,804 | 0 | 1.51, 12.3 | met |
 | inu_snr_range | 1 | present | 22,487 | 41% | +162.4 / +742.8 | +41.6 / +15.7 | +1,155.1 / +35.7 | 0 of 22,796 | 0 | 0.90, 6.7 | met |
 | inu_snr_mean | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
@@ -134,11 +136,11 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | inu_tnr_back | 1 | present | 25,935 | 42% | +151.3 / +669.8 | +9.0 / +4.8 | +1,119.8 / +26.3 | 0 of 26,182 | 0 | 1.15, 8.2 | met |
 | inu_tnr_ctrl | 1 | present | 22,670 | 44% | +468.0 / +892.9 | +12.5 / +5.9 | +824.8 / +10.7 | 0 of 24,517 | 0 | 1.47, 7.7 | met |
 
-Every row that met has every net routed and no DRC violation. The runs ran two to four at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each, started so that the sum of their expected peaks of detailed routing stayed below about 20 GB. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 32% to 42% utilization. `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean` and `inu_tnr_front` have not been laid out with the present constraints, because the time and memory given to the runs did not reach them (Known issues). Earlier runs gave `inu_stg` over 14 GB in detailed routing at 25% utilization and `inu_csr` 17 GB at 44%, so each of the two must have the machine to itself.
+Every row that met has every net routed and no DRC violation. The runs ran two to four at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each, started so that the sum of their expected peaks of detailed routing stayed below about 20 GB. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 32% to 42% utilization. `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the partitions of `inu_csr` have not been laid out with the present constraints, because the time and memory given to the runs did not reach them (Known issues). Earlier runs gave `inu_stg` over 14 GB in detailed routing at 25% utilization, so it must have the machine to itself, and `inu_csr` 17 GB at 44% as one top, which is why it is now partitioned.
 
 ## Release
 
-Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl` meet every layout criterion, and `inu_stg`, `inu_mrg`, `inu_csr`, `inu_snr_mean` and `inu_tnr_front` have not been laid out. Frames with the temporal filter on and 64-pixel lines at 86 cycles a line pair fall behind at the minimum frame period (`min_period_tnr_dense`, Known issues). A frame whose last short line ends short no longer waits for a later start of frame. A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states, and a `WIDTH` above `MAX_WIDTH`, which is out of range, can hold a frame the same way (Known issues). A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues).
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl` meet every layout criterion, and `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the three partitions of `inu_csr` have not been laid out. Frames with the temporal filter on and 64-pixel lines at 86 cycles a line pair fall behind at the minimum frame period (`min_period_tnr_dense`, Known issues). A frame whose last short line ends short no longer waits for a later start of frame. A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states, and a `WIDTH` above `MAX_WIDTH`, which is out of range, can hold a frame the same way (Known issues). A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues).
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
