@@ -470,6 +470,8 @@ Addresses are byte offsets. Unlisted addresses return ``PSLVERR`` with read data
 
 Writing a field outside its stated range gives undefined pixels but never a hang, a lost beat or a broken frame structure.
 
+A write that leaves ``WIDTH`` above ``MAX_WIDTH`` (after its byte strobes) stores ``MAX_WIDTH`` instead. The field then reads back as ``MAX_WIDTH``, and every frame committed from it has lines of ``MAX_WIDTH`` pixels, checked against ``MAX_WIDTH``/2 beats like any other ``WIDTH``. Other values outside the range, odd or below 64, are stored as written.
+
 Statistics window
 -----------------
 
