@@ -131,9 +131,13 @@ class Builder:
                 s.update(px.nr_settings(s))
         return frames
 
+    def line_width(self, fr):
+        """Pixels in a line of the frame, the WIDTH that the block stores from the frame's write."""
+        return self.fields.stored("WIDTH", fr["settings"]["WIDTH"])
+
     def raw_frames(self, fr, index):
         s = fr["settings"]
-        width, height = s["WIDTH"], s["HEIGHT"]
+        width, height = self.line_width(fr), s["HEIGHT"]
         spec = dict(self.case.get("scene", {}))
         spec.update(fr.get("scene", {}))
         spec.setdefault("ratio", s["RATIO"] / 256.0)
@@ -207,8 +211,9 @@ class Builder:
             s = fr["settings"]
             lng, sht = self.raw_frames(fr, index)
             faults = fr.get("faults", [])
-            long_lines.append(self.lines_of(lng, s["WIDTH"], s["HEIGHT"], faults, "L"))
-            short_lines.append(self.lines_of(sht, s["WIDTH"], s["HEIGHT"], faults, "S"))
+            width = self.line_width(fr)
+            long_lines.append(self.lines_of(lng, width, s["HEIGHT"], faults, "L"))
+            short_lines.append(self.lines_of(sht, width, s["HEIGHT"], faults, "S"))
             first_short.append(sht[0].reshape(-1, 2))
 
         extra = [int(self.rng.integers(0, 2)) if lead_extra == "random" else int(lead_extra) for _ in frames]
@@ -306,7 +311,7 @@ class Builder:
                 for fault in fr.get("faults", []):
                     if fault["kind"] == "ring_werr":
                         self.idle(SETTLE)
-                        k = fault["line"] * im.ring_bursts(fr["settings"]["WIDTH"], self.in_bits) \
+                        k = fault["line"] * im.ring_bursts(self.line_width(fr), self.in_bits) \
                             + fault.get("burst", 0) + 1
                         self.cmds.append(("M", "werr", 0, k))
                         self.cmds.append(("FAULT", f, "ring_w", fault["line"], fault.get("burst", 0)))
@@ -488,7 +493,7 @@ class Builder:
         return out
 
     def mem_faults_before_short(self, f, fr):
-        width = fr["settings"]["WIDTH"]
+        width = self.line_width(fr)
         for fault in fr.get("faults", []):
             kind = fault["kind"]
             line, burst = fault.get("line", 0), fault.get("burst", 0)
@@ -543,6 +548,9 @@ class Builder:
                 self.idle(action["cycles"])
             elif kind == "write":
                 self.write(int(action["addr"], 0), int(action["data"], 0))
+            elif kind == "read":
+                self.idle(action.get("wait", 0))
+                self.snapshot("read", action)
             elif kind == "memory":
                 self.memory_settings(action)
             elif kind == "enable":
@@ -586,6 +594,7 @@ class Runner(im.Model):
                 "frame_status_late": self.frame_status_late,
                 "published": list(self.published),
                 "open": self.holds_context(),
+                "shadow": {addr: self.apb_read(addr) for addr in self.fields.by_addr},
             }
 
     def holds_context(self):
@@ -628,6 +637,13 @@ def expand_checks(cmds, snaps, case):
             out.append(("P", regs.ADDR["FRAME_STATUS"], count << 16, 0xFFFF0000,
                         int(action.get("timeout", POLL_TIMEOUT))))
         if what == "poll":
+            continue
+        if what == "read":
+            # A shadowed register reads back the pending set as the model stores it
+            addr = int(action["addr"], 0)
+            if addr not in snap["shadow"]:
+                raise RuntimeError("read action at 0x%03x, which is no shadowed register" % addr)
+            out.append(("R", addr, snap["shadow"][addr], 0xFFFFFFFF))
             continue
         if what == "ctx_free":
             # Every frame has left and had time for its reference writes, so no context is busy

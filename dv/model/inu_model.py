@@ -194,6 +194,12 @@ class Model:
         elif addr in self.fields.by_addr:
             self.fields.write(self.pending, addr, data)
 
+    def apb_read(self, addr):
+        """Read data of a shadowed register, which returns the pending set."""
+        if addr not in self.fields.by_addr:
+            raise ModelError("the model reads back shadowed registers only, not 0x%03x" % addr)
+        return self.fields.word(self.pending, addr)
+
     def commit(self):
         if self.apply:
             self.committed = dict(self.pending)

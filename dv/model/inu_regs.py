@@ -82,6 +82,7 @@ ARRAYS = {"GHOST_LUT": 16, "BLEND_LUT": 16, "SNR_RW": 16, "PWL_L": 33, "PWL_S": 
 
 class Fields:
     def __init__(self, max_width, in_bits):
+        self.max_width = max_width
         self.table = _shadow_fields(max_width, in_bits)
         self.by_addr = {}
         for name, (addr, lsb, width, _) in self.table.items():
@@ -120,9 +121,16 @@ class Fields:
             w |= (values[name] & ((1 << width) - 1)) << lsb
         return w
 
+    def stored(self, name, value):
+        """The value that a field holds after a write of value. A WIDTH above MAX_WIDTH is
+        stored as MAX_WIDTH, and every other value as written."""
+        if name == "WIDTH" and value > self.max_width:
+            return self.max_width
+        return value
+
     def write(self, values, addr, data):
         for name, lsb, width in self.by_addr[addr]:
-            values[name] = (data >> lsb) & ((1 << width) - 1)
+            values[name] = self.stored(name, (data >> lsb) & ((1 << width) - 1))
 
     def addrs_of(self, names):
         return sorted({self.table[n][0] for n in names})

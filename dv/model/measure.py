@@ -116,7 +116,7 @@ def motion_alpha(case, frames, model, m, builder, settings):
         for f in range(first, last + 1):
             fr = settings[f]
             cfg = regs.derived(dict(builder.fields.reset(), **builder.fields.expand(fr["settings"])))
-            height, width = fr["settings"]["HEIGHT"], fr["settings"]["WIDTH"]
+            height, width = fr["settings"]["HEIGHT"], builder.line_width(fr)
             spec = dict(case["scene"], ratio=cfg["RATIO"] / 256.0)
             change = (scenes.radiance(spec, width, height, f, builder.seed)
                       != scenes.radiance(spec, width, height, f - 1, builder.seed))

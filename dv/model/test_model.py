@@ -558,6 +558,37 @@ def test_join_end_dropped():
     assert m.join_ends == [0]
 
 
+def test_width_clamp():
+    f = regs.Fields(1280, 10)
+    values = f.reset()
+    geom = f.table["WIDTH"][0]
+    for written, held in ((8190, 1280), (8191, 1280), (1282, 1280), (1280, 1280), (1278, 1278),
+                          (63, 63), (65, 65)):
+        f.write(values, geom, (8 << 16) | written)
+        assert (values["WIDTH"], values["HEIGHT"]) == (held, 8), written
+
+    # a frame committed from a write of 8190 has lines of 1280 pixels and reads back 1280
+    m = im.Model(1280, 10, 8)
+    m.apb_write(geom, (8 << 16) | 8190)
+    m.apb_write(regs.ADDR["CTRL"], 3)
+    assert m.apb_read(geom) == 0x00080500
+
+    def line(dest, sof, value, beats=640):
+        for k in range(beats):
+            m.beat(dest, value, value, int(sof and k == 0), int(k == beats - 1), 0)
+
+    for y in range(2):
+        line(im.LONG, y == 0, 100)
+    for y in range(8):
+        line(im.SHORT, y == 0, 25, beats=640 if y < 7 else 20)
+        if y + 2 < 8:
+            line(im.LONG, False, 100)
+    # the short last line ends the frame at once, padded to 1280 pixels
+    assert len(m.outputs) == 1 and m.outputs[0].data.shape == (8, 1280)
+    assert m.outputs[0].err == "1" and m.err_cnt[regs.ERR_BIT["GEOM_S"]] == 1
+    assert sum(m.err_cnt) == 1
+
+
 def test_float_model():
     comp = (128, 16, 4, 131072)
     x = np.linspace(0, (1 << 20) - 1, 1000)
