@@ -59,7 +59,7 @@ A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the s
 
 A frame entry can also carry ``eof_stall`` (``cycles``, ``need_werr``), which writes an ``H`` line before the frame's last short line or before short line ``line``, and ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. Memory settings take ``bhold`` as [ID, 1 or 0]. An ``extra_lines`` fault of the short exposure with ``after_next_long`` set to n sends the lines past ``HEIGHT`` once the next frame has sent n long lines, instead of right after the frame's last line. An action that polls ``FRAME_STATUS`` (``poll``, ``status``, ``ctx_free``) fails after ``timeout`` cycles when that is given, and after 400,000 otherwise. A ``during`` action runs before the short line of the frame that its ``line`` names, so a statistics check there reads the bank of the frame before while this frame is still arriving. With ``apply_after_long`` set to n, the frame's settings and ``APPLY`` are written after long line n of the frame before, which must come ahead of that frame's short start of frame. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
-``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. The bypass after ``ENABLE`` is set follows from the order of the starts of frame and the ``ENABLE`` writes, so the model needs no timing for it. An ``after`` or ``during`` action of kind ``poll`` waits until ``FRAME_STATUS`` counts the frames that the model has sent by then. One of kind ``join_end`` tells the model that the join has finished the short exposure of a frame there (the frame of index ``frame``, by default its own), which decides the long lines that a short frame ended early still writes to the ring, and then polls the same way, so that no later long line arrives before that frame has left. The generator fails on a join end that comes before that short frame has ended, which for a frame whose rest was dropped is at the next short start of frame. In the first run of an overflow case both kinds of poll are a single read, because the model does not know the drops yet. On copies of the model with a wrong rule, ``cut_long_lead`` failed at the first long line written after the join end when those lines still went to the ring, ``enable_clear_cut_long`` failed at its poll when a long start of frame that arrives while ``ENABLE`` is clear left the cut frame open, and ``enable_clear_unpaired`` failed at the first reference byte when such a start of frame did not release the unpaired long frame. ``overflow_early_end`` failed at the first long line after the drop (ring line 52) when the dropped beat ended the short frame and released its long frame, and also when the frame waited for the next short start of frame but its later long lines were not written. It failed at its poll after frame 1 when the dropped beat ended the frame and only its long frame was waited for. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. One of kind ``ctx_free`` waits for the frame count in the same way (a single read in the first run of an overflow case), then ``wait`` cycles more (2,000 by default) for the last reference write responses, and reads ``STATUS.CTX_BUSY`` at 0. The generator fails if the model still has a frame there that holds a context, because the model cannot tell which context that is.
+``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. The bypass after ``ENABLE`` is set follows from the order of the starts of frame and the ``ENABLE`` writes, so the model needs no timing for it. An ``after`` or ``during`` action of kind ``poll`` waits until ``FRAME_STATUS`` counts the frames that the model has sent by then. One of kind ``join_end`` tells the model that the join has finished the short exposure of a frame there (the frame of index ``frame``, by default its own), which decides the long lines that a short frame ended early still writes to the ring, and then polls the same way, so that no later long line arrives before that frame has left. The generator fails on a join end that comes before that short frame has ended, which for a frame whose rest was dropped is at the next short start of frame. In the first run of an overflow case both kinds of poll are a single read, because the model does not know the drops yet. On copies of the model with a wrong rule, ``cut_long_lead`` failed at the first long line written after the join end when those lines still went to the ring, ``enable_clear_cut_long`` failed at its poll when a long start of frame that arrives while ``ENABLE`` is clear left the cut frame open, and ``enable_clear_unpaired`` failed at the first reference byte when such a start of frame did not release the unpaired long frame. ``overflow_early_end`` failed at the first long line after the drop (ring line 52) when the dropped beat ended the short frame and released its long frame, and also when the frame waited for the next short start of frame but its later long lines were not written. It failed at its poll after frame 1 when the dropped beat ended the frame and only its long frame was waited for. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. One of kind ``read`` waits for the frame count in the same way and reads the shadowed register at ``addr``, which must return the model's pending set. One of kind ``ctx_free`` waits for the frame count in the same way (a single read in the first run of an overflow case), then ``wait`` cycles more (2,000 by default) for the last reference write responses, and reads ``STATUS.CTX_BUSY`` at 0. The generator fails if the model still has a frame there that holds a context, because the model cannot tell which context that is. A frame whose ``width`` is above ``MAX_WIDTH`` is programmed with that value and sent with lines of ``MAX_WIDTH`` pixels, because the model stores ``MAX_WIDTH`` for it as the interface note states.
 
 The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
 
