@@ -47,7 +47,7 @@ Features and cases
      - ``stats_b2b``, ``stats_lock``, ``unit/stat`` (among others a frame that ends under ``STAT_LOCK`` followed at the tap with no idle cycle by a frame of two-pixel zones, once in each bank, so that the clear of the bank meets the last zone update of the discarded frame. It reaches the cover statement ``cover_clear_kill`` of ``inu_stat_zone``)
      - ``stat_lock_overrun``
    * - Register shadowing and contexts
-     - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak)
+     - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak, and ``WIDTH`` written above ``MAX_WIDTH``, also through single byte strobes, read back and committed), ``width_above_max`` (``WIDTH`` written as 8190 and as ``MAX_WIDTH`` + 2 in the 1280 build between frames of 1,280-pixel lines, two of them with a short last line, then no input until each frame has left and freed its context, with ``GEOM`` read back after each)
      -
    * - Settings of the previous frame still in use at a frame start: a mid-line cut followed by a ``WIDTH`` change, reference writes of a frame whose successor has moved ``WIDTH`` and both bases, statistics settings on frames that queue at the merge, merge settings on frames whose first beat meets the previous frame's last beats at the merge's input, temporal filter and compander settings on frames whose first beat reaches the filter while the previous frame's last pixels are still being blended, ``APPLY`` between the two starts of frame of one frame, and frames that each find every context free (before and after a reset)
      - ``cut_width_change``, ``ref_settings_b2b``, ``stats_settings_b2b``, ``mrg_settings_b2b`` (64x8 frames on dense timing with the output ready in 50% of the cycles, ``RATIO``, ``KNEE`` and ``KNEE_LOG2`` changed on each, four of six without a long exposure so that they queue right behind the frame before, and the last long pixels of the other two on the knee ramp. It reaches the cover statement ``frame_start_waits`` of ``inu_mrg``), ``tnr_settings_b2b`` (four 64x8 frames with the temporal filter on and the output always ready, the compander, ``TNR_SCALE``, ``NR_SEL`` and ``BLEND_LUT`` changed on each and the offset on two. The third and fourth frames have no long exposure, so their first beats queue right behind the frame before, and the third frame's settings are applied between the second frame's two starts of frame, so its first beat arrives in the cycle after that frame's last one. A copy of the RTL in which ``inu_tnr`` moves its select without waiting for the drain fails on the assertion ``select_held_until_drained``, and with that assertion removed at output frame 1, line 7), ``apply_between_sof``, ``snr_weights_sparse``, ``reader_ahead_widen`` and ``reader_ahead_narrow`` (a frame without a long exposure at stagger 0 between a 64 x 8 and a 128 x 10 frame, and the other way round, the new geometry applied before the next long start of frame, while the last ring read of the first frame is still in flight)

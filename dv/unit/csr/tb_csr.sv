@@ -353,6 +353,19 @@ module tb_csr;
     return '0;
   endfunction
 
+  // A write that leaves WIDTH above MAX_WIDTH stores MAX_WIDTH, and every other value as written.
+  function automatic logic [31:0] stored_word(input int unsigned a, input logic [31:0] old,
+                                              input logic [31:0] data, input logic [3:0] strb);
+    logic [31:0] bm;
+    logic [31:0] word;
+    bm   = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    word = ((old & ~bm) | (data & bm)) & rw_mask(a);
+    if (a == INU_REG_GEOM && ((word & INU_GEOM_WIDTH_MASK) >> INU_GEOM_WIDTH_SHIFT) > MaxWidth) begin
+      word = (word & ~INU_GEOM_WIDTH_MASK) | (MaxWidth << INU_GEOM_WIDTH_SHIFT);
+    end
+    return word;
+  endfunction
+
   function automatic logic [31:0] reset_of(input int unsigned a);
     if (a == INU_REG_ID) return INU_REG_ID_RESET;
     if (a == INU_REG_GEOM) return INU_REG_GEOM_RESET;
@@ -484,12 +497,10 @@ module tb_csr;
       if (is_shadowed(a)) begin
         logic [31:0] data;
         logic [ 3:0] strb;
-        logic [31:0] bm;
         data = $urandom();
         strb = 4'($urandom());
-        bm   = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
         wr(12'(a), data, strb);
-        model[a>>2] = ((model[a>>2] & ~bm) | (data & bm)) & rw_mask(a);
+        model[a>>2] = stored_word(a, model[a>>2], data, strb);
       end
     end
   endtask
@@ -707,7 +718,6 @@ module tb_csr;
     logic grant;
     int unsigned idx;
     int unsigned a;
-    logic [31:0] bm;
     view_t want;
 
     // structs of this cycle
@@ -748,12 +758,11 @@ module tb_csr;
 
     // APB write in its last access cycle, after the copy of the pending set
     if (psel && penable && pwrite && pready) begin
-      a  = {20'd0, paddr[11:2], 2'b00};
-      bm = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+      a = {20'd0, paddr[11:2], 2'b00};
       if (a == INU_REG_CTRL && pstrb[0]) begin
         if ((pwdata & INU_CTRL_APPLY_MASK) != 0) monitor_apply = 1'b1;
       end else if (is_shadowed(a)) begin
-        monitor_words[a>>2] = ((monitor_words[a>>2] & ~bm) | (pwdata & bm)) & rw_mask(a);
+        monitor_words[a>>2] = stored_word(a, monitor_words[a>>2], pwdata, pstrb);
         monitor_pending = cfg_of(monitor_words);
       end
     end
@@ -897,7 +906,7 @@ module tb_csr;
     for (int a = 0; a < 4096; a += 4) begin
       if (kind_of(a) == K_RW) begin
         wr(12'(a), 32'hFFFF_FFFF);
-        expect_rd(12'(a), rw_mask(a), "all ones");
+        expect_rd(12'(a), stored_word(a, 32'h0, 32'hFFFF_FFFF, 4'hF), "all ones");
         wr(12'(a), 32'h0000_0000);
         expect_rd(12'(a), 32'h0, "all zeros");
         wr(12'(a), 32'hFFFF_FFFF, 4'b0101);
@@ -925,6 +934,59 @@ module tb_csr;
     pulse_alloc();
     expect_rd(12'(INU_REG_CTRL), 32'h0, "APPLY clears at commit");
     pulse_drop(0);
+  endtask
+
+  // WIDTH CLAMP
+  // Odd values and values below 64 are out of range too, but they are stored as written.
+  task automatic width_write(input logic [31:0] data, input logic [3:0] strb,
+                             input int unsigned width, input string what);
+    logic [31:0] got;
+    logic [31:0] want;
+    want = (32'd100 << INU_GEOM_HEIGHT_SHIFT) | (width << INU_GEOM_WIDTH_SHIFT);
+    wr(12'(INU_REG_GEOM), data, strb);
+    rd(12'(INU_REG_GEOM), got);
+    if (got !== want) begin
+      fail($sformatf(
+           "%s: GEOM read 0x%08h (WIDTH %0d), expected 0x%08h (WIDTH %0d)",
+           what,
+           got,
+           (got & INU_GEOM_WIDTH_MASK) >> INU_GEOM_WIDTH_SHIFT,
+           want,
+           width
+           ));
+    end
+  endtask
+
+  task automatic test_width_clamp();
+    int unsigned low_byte;
+    int idx;
+    do_reset(2);
+    width_write((32'd100 << 16) | (MaxWidth + 2), 4'hF, MaxWidth, "WIDTH of MAX_WIDTH + 2");
+    width_write((32'd100 << 16) | 8190, 4'hF, MaxWidth, "WIDTH of 8190");
+    width_write((32'd100 << 16) | 8191, 4'hF, MaxWidth, "WIDTH of 8191");
+    width_write((32'd100 << 16) | MaxWidth, 4'hF, MaxWidth, "WIDTH of MAX_WIDTH");
+    width_write((32'd100 << 16) | (MaxWidth - 2), 4'hF, MaxWidth - 2, "WIDTH of MAX_WIDTH - 2");
+    width_write((32'd100 << 16) | 63, 4'hF, 63, "odd WIDTH below 64");
+    width_write((32'd100 << 16) | 62, 4'hF, 62, "WIDTH below 64");
+    width_write((32'd100 << 16) | 1001, 4'hF, 1001, "odd WIDTH in range");
+
+    // partial writes, compared on the field they leave
+    width_write(32'h0000_1F00, 4'b0010, MaxWidth, "WIDTH above MAX_WIDTH from byte 1 alone");
+    low_byte = (MaxWidth & 32'h1F00) | 32'hFF;
+    width_write(32'h0000_00FF, 4'b0001, (low_byte > MaxWidth) ? MaxWidth : low_byte,
+                "WIDTH from byte 0 alone");
+    width_write((32'd100 << 16) | 8190, 4'b0100, (low_byte > MaxWidth) ? MaxWidth : low_byte,
+                "HEIGHT byte alone");
+
+    // a context committed from a write of 8190
+    width_write((32'd100 << 16) | 8190, 4'hF, MaxWidth, "WIDTH of 8190 before a commit");
+    wr(12'(INU_REG_CTRL), INU_CTRL_APPLY_MASK);
+    idx = int'(ctx_alloc_idx);
+    pulse_alloc();
+    check(ctx_cfg[idx].width == ColW'(MaxWidth) && ctx_cfg[idx].height == RowW'(100), $sformatf(
+          "context committed from WIDTH 8190 holds WIDTH %0d", ctx_cfg[idx].width));
+    pulse_drop(idx);
+    do_reset(2);
   endtask
 
   task automatic test_apply();
@@ -1379,6 +1441,7 @@ module tb_csr;
     inu_cfg_t sets[CtxN];
     inu_cfg_t committed;
     logic [31:0] knee_new;
+    logic [31:0] geom_new;
     int idx;
     do_reset(2);
     sel_random = 1'b0;
@@ -1388,6 +1451,11 @@ module tb_csr;
     wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK);
     for (int n = 0; n < CtxN; n++) begin
       random_pending();
+      // Random words often leave WIDTH at MAX_WIDTH, so each frame gets a WIDTH of its own to
+      // keep the geometry of the three contexts apart.
+      geom_new = (mw(INU_REG_GEOM) & INU_GEOM_HEIGHT_MASK) | (MaxWidth - 2 * (n + 1));
+      wr(12'(INU_REG_GEOM), geom_new);
+      model[INU_REG_GEOM>>2] = geom_new;
       wr(12'(INU_REG_CTRL), INU_CTRL_ENABLE_MASK | INU_CTRL_APPLY_MASK);
       idx = int'(ctx_alloc_idx);
       pulse_alloc();
@@ -1564,6 +1632,7 @@ module tb_csr;
     repeat (3) @(negedge clk);
     test_reset_release();
     test_sweep();
+    test_width_clamp();
     test_masks();
     do_reset(2);
     test_apply();
