@@ -51,6 +51,7 @@ module inu_csr_cfg
 
   // RESET VALUES
   localparam inu_cfg_t ResetCfg = reset_cfg(ColW'(MAX_WIDTH), IN_BITS);
+  localparam logic [ColW-1:0] MaxWidth = ColW'(MAX_WIDTH);
 
   // ADDRESS DECODE
   logic [5:0] knot;
@@ -156,7 +157,8 @@ module inu_csr_cfg
     if (we_i) begin
       unique case (word_i)
         WordGeom: begin
-          pending_d.width  = merged[12:0];
+          // A width past MAX_WIDTH would leave the join waiting for beats that ingress drops
+          pending_d.width  = (merged[12:0] > MaxWidth) ? MaxWidth : merged[12:0];
           pending_d.height = merged[27:16];
         end
         WordMode: begin
