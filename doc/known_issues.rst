@@ -43,7 +43,6 @@ Weaknesses
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
 - ``inu_tnr_ctrl`` keeps four failed reference rows per buffer. From the fifth failed row on, every later row of that buffer counts as failed, which the notes do not state and no case reaches.
-- A ``WIDTH`` above ``MAX_WIDTH`` (out of range) can hold a frame until the next short start of frame, because ``inu_rx`` ends lines at ``MAX_WIDTH``/2 beats while the join waits for ``WIDTH``/2, so no frame end is raised for a short line ``HEIGHT`` - 1. The interface note promises that a field outside its range never hangs the block.
 - ``tnr_bad_after_wresp`` reaches the filter's decision as the fault report describes, but its end of frame of frame 1 is first offered before the line past ``HEIGHT`` arrives, so that beat's error bit is 0 and ``GEOM_S`` is checked through ``ERR_CNT`` and ``IRQ_STATUS`` instead of ``FRAME_STATUS``.
 - The top-level testbench leaves the ``irq_o`` pin unread. Interrupts are checked only through ``IRQ_STATUS``, read at the end of each case, and in the ``inu_csr`` unit testbench.
 - Mutant row 16 (the reset value of ``s0_valid_q`` in ``inu_snr_front`` set to 1) is waived. It changes no output, because the stage-0 registers load on every edge while reset is held, and eqy cannot follow the extra step through the line buffer and window pipeline (mutants note, Waiver).
