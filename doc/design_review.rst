@@ -1,7 +1,7 @@
 Design review
 =============
 
-The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out. A sixth review took the frame end of a short last line, the count of a class whose frame's context has been granted again and the temporal filter's bypass decisions, and found two faults and four gaps in the notes, all still open.
+The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out. A sixth review took the frame end of a short last line, the count of a class whose frame's context has been granted again and the temporal filter's bypass decisions, and found two faults and four gaps in the notes, all still open. A seventh review took the partitions of ``inu_csr`` and the store of ``MAX_WIDTH`` for a ``WIDTH`` above it, with the RTL and a formal comparison of the unit before and after the split. It found no fault in the RTL and one gap in the notes, still open.
 
 First review
 ------------
@@ -280,3 +280,73 @@ The bypass after a bad frame holds where the frame before recorded its classes b
      - low
      - Keep the second version of the paragraph and drop the repeated lines and the markers.
      - Fixed. The note holds the second paragraph only and no repeated lines, which was read after the fix. No test covers a document.
+
+Review of the partitions of inu_csr and the WIDTH clamp
+-------------------------------------------------------
+
+We reviewed two changes with the RTL, against the requirements, the interface note and the architecture note. The first splits ``inu_csr`` into ``inu_csr_bus``, ``inu_csr_sets_filter`` and ``inu_csr_sets_input`` for layout (architecture note, Settings distribution, Paths through a unit and Partitions). The second stores ``MAX_WIDTH`` for a write that leaves ``WIDTH`` above it (interface note, Register map). The claim under review is that the unit is cycle for cycle what it was at its ports, apart from the clamp, that no partition has an input-to-output path except the six of ``inu_csr`` in ``inu_csr_bus``, and that every signal between partitions leaves a flip-flop except the allocation index and its ok.
+
+Each case below was worked by hand through the new RTL. The split holds in all of them. The grant is formed in each partition from ``ctx_alloc_i`` and the same index and ok, so the three copies of the newest context (the pointers of the two context partitions and the alloc register of ``inu_csr_bus``) move together, and ``APPLY`` and the pending fields cross from flip-flops, so every copy takes the pending set as it was before a write of the same cycle. The clamp holds as the interface note states it. We found one gap in the notes (X11).
+
+We then compared the two units formally, outside the project. A miter holds the unit from before the split, renamed and with its own copy of the package, and the unit after it. Both take the same inputs, and an assertion checks in every cycle that every output is equal. The inputs are free, except that the first cycle is in reset and every context index at an input names one of the three contexts, as the assertions of ``inu_csr`` require. The runs were made with SymbiYosys.
+
+- Plain BMC (``abc bmc3``) with the clamp taken out of a copy of the new pending set cleared 6 cycles from reset in 15 minutes and was stopped there. The step to the next cycle had run for over 10 minutes without an answer.
+- We therefore strengthened the miter with the correspondence of every register of the two units. The sequencer, the allocator, the counters, the divider, the pending set and the selects match one to one, each old context matches the fields of the two context partitions, the old newest-context pointer matches both new ones, and the alloc fields of the old newest context match the alloc register of ``inu_csr_bus``. k-induction of depth 2 (``smtbmc`` with Bitwuzla) then proves the miter unbounded, in 3 to 5 minutes of wall time for each run. It was proved with the clamp taken out, on the default build and on the build of ``MAX_WIDTH`` 1280 and ``IN_BITS`` 10, and with the clamp in place on the default build when every ``GEOM`` write leaves ``WIDTH`` at or below ``MAX_WIDTH``.
+- A copy of ``inu_csr_bus`` whose alloc register loads the pending fields at every grant, with or without ``APPLY``, fails the miter 4 cycles after reset, so the miter can fail.
+
+The miter stays out of the project, because it needs a second copy of the unit from before the split, which the project does not keep, and because each proof runs for 3 to 5 minutes.
+
+``syn/port_paths.tcl``, run on ``inu_csr`` and its three partitions alone, finds the six paths of the unit in ``inu_csr_bus`` and none in the context partitions, with the port bits that the architecture note lists (193 and 2,082, 870 and 973, 1,107 and 1,098). In the elaborated ``inu_csr_bus``, ``APPLY`` and the pending fields are wired straight from flip-flops, and the allocation index and its ok are 6 and 4 cells behind the hold flip-flops with no input in their cone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1. A grant without ``APPLY`` in the cycle in which a write to the pending set completes. Both context partitions copy their newest context into the granted one and point at it, the alloc register of ``inu_csr_bus`` keeps its value, and the write reaches the pending set alone.
+     - none
+     - No fault.
+     - The miter (proved), the ``inu_csr`` unit test and ``regs_b2b``
+   * - X2. A grant with ``APPLY`` in the cycle of a write. Every copy takes the pending set as it was before the write, ``APPLY`` clears, and the written value stays pending for a later ``APPLY``.
+     - none
+     - No fault.
+     - The miter (proved), ``commit_takes_pending`` in ``inu_csr_bus`` and both context partitions, the ``inu_csr`` unit test
+   * - X3. The write that sets ``APPLY`` lands in the cycle of a grant. ``APPLY`` crosses from its flip-flop, so all three partitions see it clear at that grant and commit at the next one. With ``APPLY`` already set, that grant commits and ``APPLY`` stays set for the next grant.
+     - none
+     - No fault.
+     - The miter (proved), ``apply_taken_at_start_of_frame`` and ``commit_at_start_of_frame``, ``apply_between_sof``
+   * - X4. A grant in the first cycle after reset. Context 0 is free and the lowest, both newest pointers are 0, and the alloc register holds the register defaults (``MAX_WIDTH``, ``HEIGHT`` 2160, ``STAGGER`` 0), which are the alloc fields of the old context 0. Context 0 is copied onto itself.
+     - none
+     - No fault.
+     - The miter (proved from reset), the ``inu_csr`` unit test
+   * - X5. Grants in two consecutive cycles. The second grant sees the hold bits of the first, takes the next free context and copies the first one, or the pending set if ``APPLY`` was written again in between.
+     - none
+     - No fault.
+     - The miter (proved)
+   * - X6. A consumer's select names the granted context in the cycle of the grant. The select is registered in the partition, and the struct shows the new context in the next cycle, as the unit did before.
+     - none
+     - No fault.
+     - The miter (proved), the ``inu_csr`` unit test (each struct against contexts rebuilt from the register writes)
+   * - X7. The alloc register of ``inu_csr_bus`` against the newest context, after reset, after each grant with and without ``APPLY``, after a drop of the newest context and after that context is granted again. The register loads what the grant commits and nothing else, and no context changes except at its grant, so the two stay equal.
+     - none
+     - No fault.
+     - The miter, where it is one of the proved invariants, and ``committed_only_at_commit`` in ``inu_csr_bus``
+   * - X8. A start of frame while all three contexts are held, and reset in the middle of a frame. With ok low no partition writes and the alloc register holds. Reset clears the holds and sets every copy to the defaults in the same cycle.
+     - none
+     - No fault.
+     - The miter (proved), ``cut_no_context_long`` and ``reset_mid_frame``
+   * - X9. ``WIDTH`` written as ``MAX_WIDTH`` + 2, as 8,191 on the 4096 build, and as 4,095 by a write of byte 0 alone over a stored 3,840. The merged value is compared, so each stores ``MAX_WIDTH``. A write of the ``HEIGHT`` bytes alone leaves ``WIDTH`` as it was, and an odd value or one below 64 is stored as written.
+     - none
+     - No fault.
+     - ``width_above_max``, the ``inu_csr`` unit test (byte 1 alone, ``MAX_WIDTH`` + 2, random words and strobes against its register model)
+   * - X10. Paths and crossings. The six paths of ``inu_csr`` lie in ``inu_csr_bus``, and the context partitions have none. Every signal between partitions leaves a flip-flop except the allocation index and its ok.
+     - none
+     - No fault.
+     - ``syn/port_paths.tcl`` on the unit and its partitions, and ``make synth``
+   * - X11. The known issues explain the crossing of the allocation index and its ok with the figures and argument of the input ready of ``inu_snr``, saying that only its short logic on each side keeps it inside the cycle. Here only the side in ``inu_csr_bus`` is short. In each context partition the index and ok form the write enable of every context flip-flop, 2,555 in ``inu_csr_sets_filter`` and 3,296 in ``inu_csr_sets_input``, so layout will put a buffer tree behind the input pins. Each layout times its own side against 880 ps, and after placement nothing times the two sides together.
+     - low
+     - State the crossing on its own in the known issues, with the fanout on the receiving side. Before a release, check the arrival at the output pins of ``inu_csr_bus`` from its layout against the input delay that the context partitions assume.
+     - Open. No run covers it until the partitions of ``inu_csr`` are laid out.
