@@ -111,7 +111,7 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The two sides of a unit boundary share the minimum delay: an output must hold its data for 16 ps past the clock (output minimum -16 ps) and an input counts on exactly that (input minimum 16 ps), half the fastest clock-to-output delay of the library's flip-flops at the BC corner, so hold across the boundary is signed off by the units on both sides. Hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
 
-Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and the two context partitions of `inu_csr` 25% with a placement density of 0.40 for their dense selects. `inu_mrg` repairs hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left edge to the macros. `syn/config.mk` gives the reason for each.
+Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and the two context partitions of `inu_csr` 25% with a placement density of 0.40 for their dense selects. `inu_mrg` repairs hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left and bottom edges and the lower right corner to the macros. `syn/config.mk` gives the reason for each.
 
 `inu_snr`, `inu_tnr` and `inu_csr` are too large to route in 24 GB as one top (about 86,000, 80,000 and 55,000 cells, and detailed routing needs about 0.3 GB per thousand cells), so each is laid out as three partitions (architecture note, Partitions). A partition is laid out as its own top from the same `syn/config.mk` and `syn/constraint.sdc`, with the same port budgets. No partition has an input-to-output path except the six paths of `inu_csr` that pass through its APB sequencer in `inu_csr_bus`. The other five units run whole.
 
