@@ -59,7 +59,7 @@ package inu_pkg;
   localparam int unsigned HoldRef = 1;  // reference writes of the frame completed
   localparam int unsigned HoldN = 2;
 
-  // CONFIGURATION, one copy each for the pending set, the committed set and every context
+  // CONFIGURATION, one copy each for the pending set and every context
   typedef struct packed {
     // geometry and mode
     logic [ColW-1:0] width;
