@@ -122,7 +122,7 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | Unit or partition | Attempt | RTL | Cells | Utilization | Setup WC / BC | Hold WC / BC | Recovery WC / removal BC | Nets unrouted | DRC | Hours, peak GB | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | inu_rx | 1 | present | 16,543 | 32% | +432.4 / +876.9 | +25.6 / +10.3 | +935.9 / +27.0 | 0 of 17,978 | 0 | 0.91, 5.7 | met |
-| inu_stg | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_stg | 2 | present | 23,017 | 26% | +127.4 / +276.9 | +20.2 / +1.7 | +659.7 / +6.5 | 0 of 25,018 | 0 | 1.29, 12.9 | met |
 | inu_mem | 1 | present | 3,333 | 53% | +103.5 / +263.9 | +20.2 / +6.9 | +1,043.6 / +15.4 | 0 of 4,088 | 0 | 0.20, 1.8 | met |
 | inu_mrg | 1 | present | 35,823 | 42% | +460.2 / +996.8 | +87.0 / +25.0 | +1,047.5 / +44.2 | 0 of 36,287 | 0 | 0.81, 11.2 | met |
 | inu_stat | 1 | present | 12,850 | 42% | +203.8 / +312.8 | +31.2 / +10.9 | +793.1 / +29.4 | 0 of 14,740 | 0 | 1.37, 5.8 | met |
