@@ -17,6 +17,9 @@ module inu_tnr
     input logic            grant_i,
     input logic [CtxW-1:0] grant_ctx_i,
 
+    // Frame events of inu_rx, for the order of frames
+    input inu_fev_t fev_i,
+
     // Merged beats in, filtered beats with codes out
     input  logic          in_valid_i,
     input  inu_pix_beat_t in_i,
@@ -67,6 +70,7 @@ module inu_tnr
   // ENABLE LEVELS
   logic [1:0] out_level;
   logic wr_room;
+  logic peek;
 
   // FRONT TO BACK
   logic mid_valid;
@@ -110,6 +114,7 @@ module inu_tnr
       .busy_o      (front_busy),
       .out_level_i (out_level),
       .wr_room_i   (wr_room),
+      .peek_i      (peek),
       .rd_load_i   (rd_load),
       .rd_g_i      (rd_g),
       .rd_o_i      (rd_o),
@@ -148,6 +153,7 @@ module inu_tnr
       .mid_eof_i  (mid_eof),
       .mid_ctx_i  (mid_ctx),
       .busy_o     (back_busy),
+      .peek_i     (peek),
       .comp_g_i   (cfg_i.comp_g),
       .comp_o_i   (cfg_i.comp_o),
       .comp_c0_i  (cfg_i.comp_c0),
@@ -172,6 +178,7 @@ module inu_tnr
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cfg_sel_o     (cfg_sel_o),
+      .peek_o        (peek),
       .width_i       (cfg_i.width),
       .height_i      (cfg_i.height),
       .tnr_en_i      (cfg_i.tnr_en),
@@ -187,6 +194,7 @@ module inu_tnr
       .enable_i      (enable_i),
       .grant_i       (grant_i),
       .grant_ctx_i   (grant_ctx_i),
+      .fev_i         (fev_i),
       .head_valid_i  (head_valid),
       .head_sof_i    (head_sof),
       .head_eol_i    (head_eol),

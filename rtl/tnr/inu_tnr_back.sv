@@ -19,8 +19,9 @@ module inu_tnr_back
     input  logic                       mid_eof_i,
     input  logic [CtxW-1:0]            mid_ctx_i,
     output logic                       busy_o,
+    input  logic                       peek_i,       // settings show another frame
 
-    // Frame settings, stable while the pipeline holds a beat
+    // Frame settings, stable while the pipeline holds a beat, except in a look-ahead cycle
     input logic [    15:0]           comp_g_i,
     input logic [    23:0]           comp_o_i,
     input logic [    14:0]           comp_c0_i,
@@ -66,12 +67,13 @@ module inu_tnr_back
   logic out_empty;
   logic [1:0] out_level;
 
-  assign en = (out_level <= 2'd1) && wr_room_i;
+  assign en = (out_level <= 2'd1) && wr_room_i && !peek_i;
   assign out_level_o = out_level;
 
   // SETTINGS
   // Every setting that feeds a multiply is registered here. The copies follow the
-  // port one cycle later, well ahead of a frame's first beat at this stage.
+  // port one cycle later, well ahead of a frame's first beat at this stage, and hold
+  // in a look-ahead cycle.
   logic [15:0] cur_g_q;
   logic [23:0] cur_o_q;
   logic [14:0] cur_c0_q;
@@ -79,11 +81,13 @@ module inu_tnr_back
   logic [11:0] scale_hi_q;
 
   always_ff @(posedge clk_i) begin
-    cur_g_q <= comp_g_i;
-    cur_o_q <= comp_o_i;
-    cur_c0_q <= comp_c0_i;
-    scale_lo_q <= scale_lo_i;
-    scale_hi_q <= scale_hi_i;
+    if (!peek_i) begin
+      cur_g_q <= comp_g_i;
+      cur_o_q <= comp_o_i;
+      cur_c0_q <= comp_c0_i;
+      scale_lo_q <= scale_lo_i;
+      scale_hi_q <= scale_hi_i;
+    end
   end
 
   // BLEND STAGES 3 TO 11

@@ -5,8 +5,10 @@ module inu_tnr_ctrl
     input logic clk_i,
     input logic rst_ni,
 
-    // Settings of the context that cfg_sel_o named in the cycle before
+    // Settings of the context that cfg_sel_o named in the cycle before. While peek_o is high
+    // they belong to the next frame, and the blend pipeline stands still.
     output logic        [      CtxW-1:0] cfg_sel_o,
+    output logic                         peek_o,
     input  logic        [      ColW-1:0] width_i,
     input  logic        [      RowW-1:0] height_i,
     input  logic                         tnr_en_i,
@@ -24,6 +26,9 @@ module inu_tnr_ctrl
     input logic            enable_i,
     input logic            grant_i,
     input logic [CtxW-1:0] grant_ctx_i,
+
+    // Frame events of inu_rx: the short starts of frame give the order of frames at the filter
+    input inu_fev_t fev_i,
 
     // Head of the input FIFO and the offer to take it
     input  logic                       head_valid_i,
@@ -121,10 +126,9 @@ module inu_tnr_ctrl
   logic lastw_q;  // buffer written by the last writing frame
   logic lastw_valid_q;
   logic [13:0] w3_q;  // 3 * WIDTH
-  logic [4:0] pref_q;
+  logic [4:0] pref;
   logic [ColW-2:0] pairs;
-  logic [BurstAddrW-1:0] wbase;
-  logic [BurstAddrW-1:0] rbase_q;
+  logic [BurstAddrW-1:0] wbase_q;
   logic [1:0] wgen_q;
 
   // Settings behind a port register
@@ -138,7 +142,6 @@ module inu_tnr_ctrl
   ref_buf_t rb_q[2];
   logic rbuf;
   logic rd_idle;
-  logic rd_start_q;
   logic rd_stop;
   logic ref_valid;
   logic [1:0][CodeW-1:0] ref_code;
@@ -148,23 +151,30 @@ module inu_tnr_ctrl
   logic bypass;
   logic [RowW-1:0] rd_row;
   logic rd_row_failed;
+  logic rd_free;
+  logic rd_ahead;
+  logic rd_lost;
+  logic rd_start;
+  logic rd_cancel;
+  logic rq_buf_q;  // buffer that the reader's requests read
 
   assign rbuf  = !wbuf_q;
   assign pairs = width_q[ColW-1:1];
-  assign wbase = wbuf_q ? base_b_q : base_a_q;
+  assign pref  = 5'((w3_q + 14'd511) >> 9);
 
   // ADVANCE
   // The blend pipeline moves as one under an enable that every partition forms
   // from the same registered levels, so the take here matches the front's.
   logic en;
   logic wr_room;
+  logic peek_q;
 
-  assign en = (out_level_i <= 2'd1) && wr_room;
+  assign en = (out_level_i <= 2'd1) && wr_room && !peek_q;
   assign wr_room_o = wr_room;
   assign offer_o = (state_q == F_RUN) && (!reading_q || ref_valid);
   assign take = head_valid_i && offer_o && en;
   assign frame_end = take && head_eof_i;
-  assign rd_stop = frame_end && reading_q;
+  assign rd_stop = (frame_end && reading_q) || rd_cancel;
 
   // Bypass: unwritten read buffer, first frame after ENABLE, bad previous frame, other
   // geometry or base, or a write failure of the read buffer that is already known
@@ -186,6 +196,56 @@ module inu_tnr_ctrl
   logic arrived_q;
 
   assign arrive = head_valid_i && head_sof_i && !arrived_q;
+
+  // ORDER OF FRAMES
+  // Frames reach the filter in the order of their short starts of frame, so each one's event is
+  // queued here until its first beat arrives. The head of the queue is the next frame. Every
+  // queued frame holds a context, so three entries are enough.
+  logic sof_evt_q;
+  logic [CtxW-1:0] sof_ctx_q;
+  logic [CtxN-1:0][CtxW-1:0] ord_q;
+  logic [CtxN-1:0][CtxW-1:0] ord_d;
+  logic [1:0] ord_cnt_q;
+  logic [1:0] ord_cnt_d;
+  logic [CtxW-1:0] ord_head;
+  logic [3:0] head_age_q;  // cycles since the head entered the queue, saturating
+
+  assign ord_head = ord_q[0];
+
+  always_comb begin
+    ord_d = ord_q;
+    ord_cnt_d = ord_cnt_q;
+    if (arrive && (ord_cnt_q != '0)) begin
+      for (int i = 0; i < CtxN - 1; i++) begin
+        ord_d[i] = ord_q[i+1];
+      end
+      ord_cnt_d = ord_cnt_q - 1'b1;
+    end
+    if (sof_evt_q && (ord_cnt_d < 2'(CtxN))) begin
+      ord_d[ord_cnt_d] = sof_ctx_q;
+      ord_cnt_d = ord_cnt_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sof_evt_q <= 1'b0;
+      sof_ctx_q <= '0;
+      ord_q <= '0;
+      ord_cnt_q <= '0;
+      head_age_q <= '0;
+    end else begin
+      sof_evt_q <= (fev_i.kind == FEV_SHT_PAIR) || (fev_i.kind == FEV_SHT_ABSENT);
+      sof_ctx_q <= fev_i.ctx;
+      ord_q <= ord_d;
+      ord_cnt_q <= ord_cnt_d;
+      if (arrive || (ord_cnt_q == '0)) begin
+        head_age_q <= '0;
+      end else if (head_age_q != '1) begin
+        head_age_q <= head_age_q + 1'b1;
+      end
+    end
+  end
 
   // PREVIOUS FRAME ERRORS
   // A frame's classes stay in its context until inu_csr grants the context again, which can be
@@ -225,6 +285,7 @@ module inu_tnr_ctrl
   assign rise = enable_i && !enable_q;
   assign first_after_enable = passed_q[head_ctx_i] ? rise_between_q[head_ctx_i][prev_ctx_q] :
       rise_before_grant_q[head_ctx_i];
+
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,11 +357,131 @@ module inu_tnr_ctrl
   end
 
   // SETTINGS SELECT
-  // The select moves on only once the blend pipeline and the reader are empty, because after a
-  // frame's last beat only the pipeline reads settings (the writer keeps its own burst address).
-  // A first beat is taken five cycles after it reaches the head of the input FIFO.
-  assign drained   = !front_busy_i && !back_busy_i && rd_idle;
+  // The select moves on to a new frame only once the blend pipeline is empty, because after a
+  // frame's last beat only the pipeline reads that frame's settings (the writer and the reader
+  // keep what they took at their start). A first beat is taken five cycles after it reaches the
+  // head of the input FIFO.
+  assign drained   = !front_busy_i && !back_busy_i;
   assign cfg_sel_o = cfg_sel_q;
+  assign peek_o    = peek_q;
+
+  // LOOK AHEAD
+  // While a frame runs, or between frames, the select names the next frame for one cycle. The
+  // port then shows that frame's settings for one cycle (peek_q), which the port registers take,
+  // and the blend pipeline stands still so that no stage reads them. If nothing known yet makes
+  // the next frame bypass, its reference reads start at once, while the frame before still
+  // reads its own. The head must have waited a few cycles, so that a class raised with its short
+  // start of frame (the frame before cut short) has reached the context bits.
+  typedef enum logic [2:0] {
+    LA_IDLE,
+    LA_SELECT,
+    LA_SHOW,
+    LA_CHECK,
+    LA_START
+  } look_state_e;
+
+  look_state_e la_state_q;
+  logic [CtxW-1:0] look_ctx_q;
+  logic look_after_enable;
+  logic look_go;
+  logic look_ok;
+  logic look_ok_q;
+  logic look_start;
+  logic look_en_q;  // TNR_EN of the next frame
+  logic look_tried_q;  // the head has been looked at
+  logic look_valid_q;  // reads of look_ctx_q are running
+  logic port_hold;
+  logic look_sel;  // the select names the next frame
+  logic reg_start;
+  logic rd_pend_q;  // the running frame still has to start its reads
+  logic keep;
+  logic keep_q;
+  logic start_buf;
+
+  assign look_go = (la_state_q == LA_IDLE) && (ord_cnt_q != '0) && !look_tried_q &&
+      (head_age_q == '1) && ((state_q == F_RUN) || ((state_q == F_IDLE) && !head_valid_i)) &&
+      !rd_pend_q && rd_free && !arrive;
+  assign look_sel = (la_state_q == LA_SELECT);
+  assign port_hold = (la_state_q == LA_CHECK) || (la_state_q == LA_START);
+  assign look_after_enable = passed_q[look_ctx_q] ? rise_between_q[look_ctx_q][prev_ctx_q] :
+      rise_before_grant_q[look_ctx_q];
+
+  // Bypass as far as it is known before the arrival: the read buffer is the one that the last
+  // writing frame wrote
+  assign look_ok = look_en_q && lastw_valid_q && rb_q[lastw_q].written &&
+      (rb_q[lastw_q].width == width_q) && (rb_q[lastw_q].height == height_q) &&
+      (rb_q[lastw_q].base == (lastw_q ? base_b_q : base_a_q)) &&
+      (rb_q[lastw_q].fail_cnt == '0) && !rb_q[lastw_q].fail_ovf && !prev_bad_now &&
+      !look_after_enable;
+  assign look_start = (la_state_q == LA_START) && look_ok_q && rd_free && !rd_stop &&
+      (ord_cnt_q != '0) && (ord_head == look_ctx_q);
+
+  // A frame that was not looked ahead at, or whose look-ahead reads were dropped, starts its
+  // reads once the reader is idle
+  assign reg_start = rd_pend_q && rd_idle;
+  assign rd_start = reg_start || look_start;
+  assign start_buf = look_start ? lastw_q : rbuf;
+
+  // Reads that were started ahead are kept when the frame reads the same buffer, and dropped
+  // when it bypasses after all
+  assign keep = look_valid_q && (look_ctx_q == ctx_q) && tnr_en_i && !bypass && (rq_buf_q == rbuf);
+  assign rd_cancel = (state_q == F_SETUP2) && look_valid_q && !keep;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      la_state_q <= LA_IDLE;
+      look_ctx_q <= '0;
+      look_ok_q <= 1'b0;
+      look_en_q <= 1'b0;
+      look_tried_q <= 1'b0;
+      look_valid_q <= 1'b0;
+      peek_q <= 1'b0;
+      rq_buf_q <= 1'b0;
+    end else begin
+      peek_q <= look_sel;
+      unique case (la_state_q)
+        LA_IDLE: begin
+          if (look_go) begin
+            look_ctx_q <= ord_head;
+            la_state_q <= LA_SELECT;
+          end
+        end
+        LA_SELECT: la_state_q <= LA_SHOW;
+        LA_SHOW: begin
+          look_en_q  <= tnr_en_i;
+          la_state_q <= LA_CHECK;
+        end
+        LA_CHECK: begin
+          look_ok_q  <= look_ok;
+          la_state_q <= LA_START;
+        end
+        LA_START:  la_state_q <= LA_IDLE;
+        default:   la_state_q <= LA_IDLE;
+      endcase
+
+      // A head that arrived meanwhile is no longer the one looked at
+      if (arrive) begin
+        look_tried_q <= 1'b0;
+      end else if ((la_state_q == LA_START) && (ord_head == look_ctx_q)) begin
+        look_tried_q <= 1'b1;
+      end
+
+      if (look_start) begin
+        look_valid_q <= 1'b1;
+      end else if ((state_q == F_SETUP2) || rd_lost) begin
+        look_valid_q <= 1'b0;
+      end
+      if (rd_start) begin
+        rq_buf_q <= start_buf;
+      end
+    end
+  end
+
+  // FRAME CONTROL
+  // A frame waits in F_IDLE and F_WAIT while a look-ahead holds the select.
+  logic la_busy;
+
+  assign la_busy = look_go || (la_state_q != LA_IDLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,15 +489,23 @@ module inu_tnr_ctrl
       ctx_q <= '0;
       cfg_sel_q <= '0;
       reading_q <= 1'b0;
+      keep_q <= 1'b0;
+      rd_pend_q <= 1'b0;
       wbuf_q <= 1'b0;
       lastw_q <= 1'b0;
       lastw_valid_q <= 1'b0;
-      rd_start_q <= 1'b0;
     end else begin
-      rd_start_q <= 1'b0;
+      if (reg_start) begin
+        rd_pend_q <= 1'b0;
+      end
+      if (look_go) begin
+        cfg_sel_q <= ord_head;
+      end else if (look_sel) begin
+        cfg_sel_q <= ctx_q;
+      end
       unique case (state_q)
         F_IDLE: begin
-          if (head_valid_i) begin
+          if (head_valid_i && !la_busy) begin
             ctx_q <= head_ctx_i;
             if (drained) begin
               cfg_sel_q <= head_ctx_i;
@@ -327,7 +516,7 @@ module inu_tnr_ctrl
           end
         end
         F_WAIT: begin
-          if (drained) begin
+          if (drained && !la_busy) begin
             cfg_sel_q <= ctx_q;
             state_q   <= F_SELECT;
           end
@@ -342,6 +531,7 @@ module inu_tnr_ctrl
         end
         F_SETUP2: begin
           reading_q <= tnr_en_i && !bypass;
+          keep_q    <= keep;
           state_q   <= F_SETUP3;
         end
         F_SETUP3: begin
@@ -351,8 +541,8 @@ module inu_tnr_ctrl
           end else begin
             lastw_valid_q <= 1'b0;
           end
-          rd_start_q <= reading_q;
-          state_q <= F_RUN;
+          rd_pend_q <= reading_q && !keep_q;
+          state_q   <= F_RUN;
         end
         F_RUN: begin
           if (frame_end) begin
@@ -366,26 +556,28 @@ module inu_tnr_ctrl
 
   // A unit's input port leaves too little of the cycle for an add or a compare, so every
   // setting that feeds one is registered here. The copies follow the port one cycle later and
-  // are read from F_SETUP2 on, two cycles ahead of a frame's first beat. The compander and
-  // blend settings are registered in the partitions that compute with them.
+  // are read from F_SETUP2 on, two cycles ahead of a frame's first beat. During a look-ahead
+  // they hold the next frame's settings for two cycles. The compander and blend settings are
+  // registered in the partitions that compute with them.
   always_ff @(posedge clk_i) begin
-    width_q <= width_i;
-    height_q <= height_i;
-    base_a_q <= base_a_i;
-    base_b_q <= base_b_i;
-    dx_q <= dx_i;
-    dy_q <= dy_i;
+    if (!port_hold) begin
+      width_q <= width_i;
+      height_q <= height_i;
+      base_a_q <= base_a_i;
+      base_b_q <= base_b_i;
+      dx_q <= dx_i;
+      dy_q <= dy_i;
+    end
   end
 
   // READ SETUP
   always_ff @(posedge clk_i) begin
-    if (state_q == F_SETUP2) begin
+    if ((state_q == F_SETUP2) || (la_state_q == LA_CHECK)) begin
       w3_q <= 14'(width_q) + 14'({width_q, 1'b0});
-      rbase_q <= rb_q[rbuf].base;
-      wgen_q <= rb_q[wbuf_q].gen + 2'd1;
     end
-    if (state_q == F_SETUP3) begin
-      pref_q <= 5'((w3_q + 14'd511) >> 9);
+    if (state_q == F_SETUP2) begin
+      wbase_q <= wbuf_q ? base_b_q : base_a_q;
+      wgen_q  <= rb_q[wbuf_q].gen + 2'd1;
     end
   end
 
@@ -419,7 +611,11 @@ module inu_tnr_ctrl
   endfunction
 
   assign rd_row_failed = row_failed(
-      rb_q[rbuf].fail_cnt, rb_q[rbuf].fail_row, rb_q[rbuf].fail_ovf, rb_q[rbuf].fail_ovf_row, rd_row
+      rb_q[rq_buf_q].fail_cnt,
+      rb_q[rq_buf_q].fail_row,
+      rb_q[rq_buf_q].fail_ovf,
+      rb_q[rq_buf_q].fail_ovf_row,
+      rd_row
   );
 
   for (genvar b = 0; b < 2; b++) begin : g_buf
@@ -441,7 +637,7 @@ module inu_tnr_ctrl
         rb_q[b].written <= 1'b1;
         rb_q[b].width <= {pairs, 1'b0};
         rb_q[b].height <= height_q;
-        rb_q[b].base <= wbase;
+        rb_q[b].base <= wbase_q;
         rb_q[b].g <= comp_g_i;
         rb_q[b].o <= comp_o_i;
         rb_q[b].c0 <= comp_c0_i;
@@ -541,17 +737,20 @@ module inu_tnr_ctrl
   inu_tnr_rd u_rd (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (rd_start_q),
+      .start_i       (rd_start),
       .stop_i        (rd_stop),
-      .base_i        (rbase_q),
-      .pref_i        (pref_q),
+      .base_i        (rb_q[start_buf].base),
+      .pref_i        (pref),
       .pairs_i       (pairs),
       .height_i      (height_q),
       .dx_i          (dx_q),
       .dy_i          (dy_q),
       .idle_o        (rd_idle),
-      .done_rows_i   (rb_q[rbuf].done_rows),
-      .writer_done_i (rb_q[rbuf].wdone),
+      .free_o        (rd_free),
+      .ahead_o       (rd_ahead),
+      .ahead_lost_o  (rd_lost),
+      .done_rows_i   (rb_q[rq_buf_q].done_rows),
+      .writer_done_i (rb_q[rq_buf_q].wdone),
       .row_o         (rd_row),
       .row_failed_i  (rd_row_failed),
       .rd_req_valid_o(rd_req_valid_o),
@@ -578,7 +777,7 @@ module inu_tnr_ctrl
       .in_eol_i        (cw_eol_i),
       .in_eof_i        (cw_eof_i),
       .room_o          (wr_room),
-      .base_i          (wbase),
+      .base_i          (wbase_q),
       .buf_i           (wbuf_q),
       .gen_i           (wgen_q),
       .ctx_i           (cw_ctx_i),
@@ -601,6 +800,7 @@ module inu_tnr_ctrl
 `ifndef SYNTHESIS
   // LINE LENGTH
   logic [ColW-2:0] col_q;
+  logic [ColW-2:0] run_pairs_q;
   logic first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -613,6 +813,7 @@ module inu_tnr_ctrl
       end
       if (state_q == F_SETUP3) begin
         first_q <= 1'b1;
+        run_pairs_q <= pairs;
       end else if (take) begin
         first_q <= 1'b0;
       end
@@ -622,17 +823,36 @@ module inu_tnr_ctrl
 
   // ASSERTIONS
   `INU_ASSERT(frame_starts_with_sof, (take && first_q) |-> head_sof_i)
-  `INU_ASSERT(line_has_width, take |-> (head_eol_i == (col_q == pairs - 1'b1)))
-  `INU_ASSERT(select_held_until_drained, !drained |=> $stable(cfg_sel_q))
-  `INU_ASSERT(select_names_frame,
-              (state_q inside {F_SETUP1, F_SETUP2, F_SETUP3, F_RUN}) |-> (cfg_sel_q == ctx_q))
+  `INU_ASSERT(line_has_width, take |-> (head_eol_i == (col_q == run_pairs_q - 1'b1)))
+  `INU_ASSERT(setup_when_drained,
+              (state_q inside {F_SELECT, F_SETUP1, F_SETUP2, F_SETUP3}) |-> drained)
+  `INU_ASSERT(select_names_frame, ((state_q >= F_SETUP1) && !look_sel) |-> (cfg_sel_q == ctx_q))
+  `INU_ASSERT(look_names_next, look_sel |-> (cfg_sel_q == look_ctx_q))
+  `INU_ASSERT(peek_outside_setup, peek_q |-> (state_q inside {F_IDLE, F_RUN}))
+  `INU_ASSERT(arrival_in_order, arrive |-> ((ord_cnt_q != '0) && (ord_head == head_ctx_i)))
+  `INU_ASSERT(order_queue_bound, !(sof_evt_q && (ord_cnt_q == 2'(CtxN)) && !arrive))
+  `INU_ASSERT(no_pending_start_at_setup, (state_q == F_SETUP3) |-> !rd_pend_q)
+  `INU_ASSERT(keep_only_running_look, keep_q |-> reading_q)
+  `INU_ASSERT(reads_of_running_frame,
+              ((state_q == F_RUN) && reading_q && !rd_pend_q && !rd_ahead) |-> (rq_buf_q == rbuf))
+  `INU_COVER(cover_look_kept, (state_q == F_SETUP2) && keep)
+  `INU_COVER(cover_look_dropped, rd_cancel)
 `ifndef SYNTHESIS
   // Reads of a frame stay inside its read buffer, which is not the buffer it writes
   logic [BurstAddrW-1:0] rd_span;
   logic [BurstAddrW-1:0] rd_offset;
+  logic [BurstAddrW-1:0] chk_base_q;
+  logic [BurstAddrW-1:0] chk_span_q;
 
-  assign rd_span   = BurstAddrW'(pref_q) * BurstAddrW'(height_q);
-  assign rd_offset = rd_req_o.burst - rbase_q;
+  always_ff @(posedge clk_i) begin
+    if (rd_start) begin
+      chk_base_q <= rb_q[start_buf].base;
+      chk_span_q <= BurstAddrW'(pref) * BurstAddrW'(height_q);
+    end
+  end
+
+  assign rd_span   = chk_span_q;
+  assign rd_offset = rd_req_o.burst - chk_base_q;
 
   logic rd_take;
 
@@ -648,6 +868,7 @@ module inu_tnr_ctrl
   `INU_ASSERT(arriving_after_other_frame, (arrive && passed_q[head_ctx_i]) |-> prev_valid_q)
   `INU_ASSERT(read_write_buffers_differ, (state_q == F_RUN && reading_q) |-> (rbuf != wbuf_q))
   `INU_ASSERT(reads_only_written_buffer, (state_q == F_RUN && reading_q) |-> rb_q[rbuf].written)
+  `INU_ASSERT(reads_ahead_from_written_buffer, rd_start |-> rb_q[start_buf].written)
   `INU_ASSERT(no_double_done, (done_set & done_pend_q) == '0)
   `INU_ASSERT_KNOWN(take_known, take)
 

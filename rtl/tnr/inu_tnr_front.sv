@@ -22,9 +22,11 @@ module inu_tnr_front
     input  logic                       tnr_en_i,      // code goes to the reference write
     output logic                       busy_o,
 
-    // Registered levels behind the pipeline enable
+    // Registered levels behind the pipeline enable, and the look-ahead cycle in which the
+    // settings port shows another frame
     input logic [1:0] out_level_i,
     input logic       wr_room_i,
+    input logic       peek_i,
 
     // Compander set of the read buffer, loaded once a frame
     input logic        rd_load_i,
@@ -84,7 +86,7 @@ module inu_tnr_front
   logic en;
   logic take;
 
-  assign en = (out_level_i <= 2'd1) && wr_room_i;
+  assign en = (out_level_i <= 2'd1) && wr_room_i && !peek_i;
 
   // INPUT REGISTER
   // Merged beats enter a two-entry FIFO, so the compander's first multiply and
@@ -143,8 +145,10 @@ module inu_tnr_front
       rd_c0_q <= rd_c0_i;
       rd_ginv_q <= rd_ginv_i;
     end
-    cknee_q  <= cknee_i;
-    cslope_q <= cslope_i;
+    if (!peek_i) begin
+      cknee_q  <= cknee_i;
+      cslope_q <= cslope_i;
+    end
   end
 
   // REFERENCE DOMAIN: C_R(x) AND E_R(cr)

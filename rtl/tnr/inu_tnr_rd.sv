@@ -5,18 +5,22 @@ module inu_tnr_rd
     input logic clk_i,
     input logic rst_ni,
 
-    // Frame, all settings stable from start_i to the end of the frame
+    // Frame, settings taken with start_i. The requests of a frame can start while the
+    // frame before still has read data to deliver.
     input  logic                         start_i,
     input  logic                         stop_i,
     input  logic        [BurstAddrW-1:0] base_i,
-    input  logic        [           4:0] pref_i,    // bursts per row
-    input  logic        [      ColW-2:0] pairs_i,   // beats per line, WIDTH / 2
+    input  logic        [           4:0] pref_i,       // bursts per row
+    input  logic        [      ColW-2:0] pairs_i,      // beats per line, WIDTH / 2
     input  logic        [      RowW-1:0] height_i,
     input  logic signed [           7:0] dx_i,
     input  logic signed [           7:0] dy_i,
     output logic                         idle_o,
+    output logic                         free_o,       // start_i is allowed
+    output logic                         ahead_o,      // requests run a frame ahead of the data
+    output logic                         ahead_lost_o,
 
-    // Write progress of the buffer being read
+    // Write progress of the buffer that the requests read
     input  logic [  RowW:0] done_rows_i,
     input  logic            writer_done_i,
     output logic [RowW-1:0] row_o,          // reference row of the next request
@@ -73,17 +77,76 @@ module inu_tnr_rd
   } align_t;
 
   // FRAME STATE
+  // The data side delivers the frame that the consumer reads (active_q). Once that frame has
+  // issued its last request, the requests may start the next frame (ahead_q), whose words queue
+  // behind it. When the data frame ends with nothing of it left in the reader, the next frame
+  // takes over the data side. A frame that ends early leaves words behind, and then both frames
+  // are dropped.
   logic active_q;
+  logic ahead_q;
+  logic load_q;
+  logic clean;
+  logic handover;
+  logic dat_load;
+
+  assign handover = stop_i && ahead_q && clean;
+  assign dat_load = load_q || handover;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
-    end else if (start_i) begin
-      active_q <= 1'b1;
-    end else if (stop_i) begin
-      active_q <= 1'b0;
+      ahead_q  <= 1'b0;
+      load_q   <= 1'b0;
+    end else begin
+      load_q <= start_i && !active_q;
+      if (start_i) begin
+        active_q <= 1'b1;
+        ahead_q  <= active_q;
+      end else if (stop_i) begin
+        active_q <= handover;
+        ahead_q  <= 1'b0;
+      end
     end
   end
+
+  // REQUEST FRAME SETTINGS
+  logic [BurstAddrW-1:0] base_q;
+  logic [4:0] pref_q;
+  logic [ColW-2:0] pairs_q;
+  logic [RowW-1:0] height_q;
+  logic signed [6:0] dxb_q;  // offset in beats
+  logic signed [7:0] dy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+      pref_q <= '0;
+      pairs_q <= '0;
+      height_q <= '0;
+      dxb_q <= '0;
+      dy_q <= '0;
+    end else if (start_i) begin
+      base_q <= base_i;
+      pref_q <= pref_i;
+      pairs_q <= pairs_i;
+      height_q <= height_i;
+      dxb_q <= 7'(dx_i >>> 1);
+      dy_q <= dy_i;
+    end
+  end
+
+  // Used beats of a row: a negative offset drops the last ones, a positive one the first ones
+  logic [ColW-2:0] last_idx;
+  logic [5:0] dxb_abs;
+  logic offset_fits;  // the offset leaves at least one used beat
+  logic [ColW-2:0] req_hi;
+  logic [ColW-2:0] req_hi_q;
+
+  assign last_idx = pairs_q - 1'b1;
+  assign dxb_abs = dxb_q[6] ? 6'(-dxb_q) : 6'(dxb_q);
+  assign offset_fits = ({1'b0, last_idx} > (ColW)'(dxb_abs));
+  assign req_hi = (dxb_q[6] && offset_fits) ? last_idx - (ColW - 1)'(dxb_abs) :
+      (dxb_q[6] ? '0 : last_idx);
 
   // REQUEST SEQUENCER
   rq_state_e rq_state_q;
@@ -115,8 +178,8 @@ module inu_tnr_rd
   logic signed [RowW+1:0] h_last;
 
   // Row clamp keeps the colour: outside rows map to the nearest row of the same parity
-  assign v_row  = signed'((RowW + 2)'(y_q)) + (RowW + 2)'(dy_i);
-  assign h_last = signed'((RowW + 2)'(height_i)) - 1;
+  assign v_row  = signed'((RowW + 2)'(y_q)) + (RowW + 2)'(dy_q);
+  assign h_last = signed'((RowW + 2)'(height_q)) - 1;
 
   always_comb begin
     if (v_row < 0) begin
@@ -152,7 +215,7 @@ module inu_tnr_rd
       rq_state_q <= RQ_ROW;
       y_q <= '0;
       k_q <= '0;
-    end else if (stop_i) begin
+    end else if (stop_i && !handover) begin
       rq_state_q <= RQ_IDLE;
     end else begin
       unique case (rq_state_q)
@@ -161,11 +224,11 @@ module inu_tnr_rd
           rq_state_q <= RQ_MUL;
         end
         RQ_MUL: begin
-          row_off_q  <= BurstAddrW'(17'(pref_i) * 17'(ry_q));
+          row_off_q  <= BurstAddrW'(17'(pref_q) * 17'(ry_q));
           rq_state_q <= RQ_ADDR;
         end
         RQ_ADDR: begin
-          addr_q <= base_i + row_off_q;
+          addr_q <= base_q + row_off_q;
           k_q <= '0;
           left_q <= used_words_q;
           rq_state_q <= RQ_ISSUE;
@@ -177,12 +240,23 @@ module inu_tnr_rd
             left_q <= left_q - 9'(burst_words);
             if (last_burst) begin
               y_q <= y_q + 1'b1;
-              rq_state_q <= (y_q == height_i - RowW'(1)) ? RQ_IDLE : RQ_ROW;
+              rq_state_q <= (y_q == height_q - RowW'(1)) ? RQ_IDLE : RQ_ROW;
             end
           end
         end
         default: rq_state_q <= RQ_IDLE;
       endcase
+    end
+  end
+
+  // The used words of a row are ready two cycles after start_i, by the first RQ_ADDR
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_hi_q <= '0;
+      used_words_q <= '0;
+    end else begin
+      req_hi_q <= req_hi;
+      used_words_q <= 9'(((14'(req_hi_q) + 14'd1) * 14'd3 + 14'd15) >> 4);
     end
   end
 
@@ -300,6 +374,33 @@ module inu_tnr_rd
     end
   end
 
+  // WORDS OF EACH FRAME
+  // Words are counted when their burst is requested. The unpacker takes a word only while the
+  // data frame has one to come, so the first word of the frame ahead waits at the FIFO head.
+  logic [SpaceW-1:0] cur_words_q;
+  logic [SpaceW-1:0] next_words_q;
+  logic [SpaceW-1:0] req_words;
+  logic feed;
+  logic word_take;
+
+  assign req_words = req_load ? SpaceW'(burst_words) : '0;
+  assign feed = (cur_words_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_words_q  <= '0;
+      next_words_q <= '0;
+    end else if (stop_i) begin
+      cur_words_q  <= handover ? next_words_q + req_words : '0;
+      next_words_q <= '0;
+    end else if (ahead_q) begin
+      cur_words_q  <= cur_words_q - SpaceW'(word_take);
+      next_words_q <= next_words_q + req_words;
+    end else begin
+      cur_words_q <= cur_words_q + req_words - SpaceW'(word_take);
+    end
+  end
+
   // UNPACKING
   logic [ColW-2:0] lo_q;  // first beat of a line that is used
   logic [ColW-2:0] hi_q;  // last beat of a line that is used
@@ -315,8 +416,9 @@ module inu_tnr_rd
   logic up_open_q;
   logic align_full;
 
-  assign up_in_valid = active_q ? fifo_valid : 1'b1;
-  assign fifo_pop = fifo_valid && (active_q ? up_in_ready : 1'b1);
+  assign up_in_valid = active_q ? (fifo_valid && feed) : 1'b1;
+  assign fifo_pop = fifo_valid && (active_q ? (up_in_ready && feed) : 1'b1);
+  assign word_take = active_q && fifo_pop;
   assign up_out_ready = active_q ? !align_full : 1'b1;
 
   inu_unpack #(
@@ -351,17 +453,11 @@ module inu_tnr_rd
   // Reference beat p is used by output beats clamp(p - dxb); the edge beat
   // is repeated, and beats shifted out of the line are dropped. Beats past
   // hi are never unpacked, and the leading ones are dropped while the previous
-  // line repeats its last beat, so neither costs output cycles.
-  logic signed [6:0] dxb;
-  logic [ColW-2:0] last_idx;
-  logic [ColW-2:0] rep_idx_q;
+  // line repeats its last beat, so neither costs output cycles. The data side
+  // takes these from the request frame when that frame becomes the data frame.
+  logic [  ColW-2:0] rep_idx_q;
   logic [CountW-1:0] rep_extra_q;
-  logic [5:0] dxb_abs;
-  logic [ColW-2:0] p_q;
-
-  assign dxb = 7'(dx_i >>> 1);
-  assign last_idx = pairs_i - 1'b1;
-  assign dxb_abs = dxb[6] ? 6'(-dxb) : 6'(dxb);
+  logic [  ColW-2:0] p_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -369,26 +465,16 @@ module inu_tnr_rd
       hi_q <= '0;
       rep_idx_q <= '0;
       rep_extra_q <= '0;
-    end else if (start_i) begin
-      if (dxb[6]) begin
+    end else if (dat_load) begin
+      if (dxb_q[6]) begin
         lo_q <= '0;
-        hi_q <= ({1'b0, last_idx} > (ColW)'(dxb_abs)) ? last_idx - (ColW - 1)'(dxb_abs) : '0;
         rep_idx_q <= '0;
       end else begin
-        lo_q <= ({1'b0, last_idx} > (ColW)'(dxb_abs)) ? (ColW - 1)'(dxb_abs) : last_idx;
-        hi_q <= last_idx;
+        lo_q <= offset_fits ? (ColW - 1)'(dxb_abs) : last_idx;
         rep_idx_q <= last_idx;
       end
-      rep_extra_q <= ({1'b0, last_idx} > (ColW)'(dxb_abs)) ? CountW'(dxb_abs) : CountW'(last_idx);
-    end
-  end
-
-  // Words past the last used beat are dropped on arrival like the padding
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      used_words_q <= '0;
-    end else begin
-      used_words_q <= 9'(((14'(hi_q) + 14'd1) * 14'd3 + 14'd15) >> 4);
+      hi_q <= req_hi;
+      rep_extra_q <= offset_fits ? CountW'(dxb_abs) : CountW'(last_idx);
     end
   end
 
@@ -421,7 +507,7 @@ module inu_tnr_rd
       al_rd_q <= '0;
       al_cnt_q <= '0;
       use_q <= '0;
-    end else if (start_i || !active_q) begin
+    end else if (dat_load || !active_q) begin
       p_q <= '0;
       al_wr_q <= '0;
       al_rd_q <= '0;
@@ -454,8 +540,16 @@ module inu_tnr_rd
   assign ref_o = align_q[al_rd_q].pair;
   assign ref_err_o = align_q[al_rd_q].err;
 
+  // The data frame has left nothing behind once its last beat is taken
+  assign clean = (cur_words_q == '0) && !up_open_q && !up_out_valid && (al_cnt_q == ($clog2(
+      AlignN + 1
+  ))'(align_pop));
+
   assign idle_o = !active_q && (rq_state_q == RQ_IDLE) && !req_valid_q && track_empty &&
       !fifo_valid && (fifo_level == '0) && !up_open_q && !up_out_valid;
+  assign free_o = (rq_state_q == RQ_IDLE) && !req_valid_q && (active_q ? !ahead_q : idle_o);
+  assign ahead_o = ahead_q;
+  assign ahead_lost_o = stop_i && ahead_q && !clean;
 
   // Read only by the assertions
   logic unused_checks;
@@ -470,10 +564,15 @@ module inu_tnr_rd
   `INU_ASSERT(space_bound, space_q <= SpaceW'(FifoWords))
   `INU_ASSERT(track_bound, 32'(track_level) <= TrackN)
   `INU_ASSERT(words_fit_space, SpaceW'(fifo_level) <= space_q)
+  `INU_ASSERT(frame_words_fit_space, (cur_words_q + next_words_q) <= space_q)
   `INU_ASSERT(no_pop_when_empty, ref_pop_i |-> ref_valid_o)
   `INU_ASSERT(flags_in_step, (flags_level == fifo_level) && (flags_empty == (fifo_level == '0)))
   `INU_ASSERT(flags_no_overflow, !(flags_full && word_push))
-  `INU_ASSERT(start_when_idle, start_i |-> idle_o)
+  `INU_ASSERT(start_when_free, start_i |-> free_o)
+  `INU_ASSERT(start_apart_from_stop, !(start_i && stop_i))
+  `INU_ASSERT(ahead_needs_data_frame, ahead_q |-> active_q)
+  `INU_ASSERT(handover_at_row_start, (handover && fifo_valid) |-> fifo_head.first)
+  `INU_COVER(cover_handover, handover)
   `INU_ASSERT_KNOWN(req_valid_known, rd_req_valid_o)
 
 endmodule

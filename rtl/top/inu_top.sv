@@ -321,6 +321,7 @@ module inu_top
       .enable_i      (enable),
       .grant_i       (ctx_alloc && ctx_alloc_ok),
       .grant_ctx_i   (ctx_alloc_idx),
+      .fev_i         (fev),
       .in_valid_i    (mrg_valid),
       .in_i          (mrg_beat),
       .in_ready_o    (mrg_ready),

@@ -33,6 +33,7 @@ module tb_tnr;
   logic enable;
   logic grant;
   logic [CtxW-1:0] grant_ctx;
+  inu_fev_t fev;
   logic in_valid;
   inu_pix_beat_t in_beat;
   logic in_ready;
@@ -66,6 +67,7 @@ module tb_tnr;
       .enable_i      (enable),
       .grant_i       (grant),
       .grant_ctx_i   (grant_ctx),
+      .fev_i         (fev),
       .in_valid_i    (in_valid),
       .in_i          (in_beat),
       .in_ready_o    (in_ready),
@@ -353,6 +355,7 @@ module tb_tnr;
     enable    = 1'b1;
     grant     = 1'b0;
     grant_ctx = '0;
+    fev       = '{kind: FEV_NONE, ctx: '0};
     if (!$value$plusargs("rlat=%d", rlat_max)) rlat_max = 450;
     if (!$value$plusargs("blat=%d", blat_max)) blat_max = 450;
     if (!$value$plusargs("outp=%d", out_pct)) out_pct = 70;
@@ -424,7 +427,10 @@ module tb_tnr;
       ctx_cfg[ctx] <= make_cfg(f);
       ctx_err[ctx] <= (f_bad[f] == 1) ? (ErrN'(1) << ERR_GEOM_S) : '0;
       ctx_frame[ctx] = f;
+      // The short start of frame that puts the frame in line for the filter
+      fev <= '{kind: FEV_SHT_PAIR, ctx: CtxW'(ctx)};
       @(posedge clk_i);
+      fev <= '{kind: FEV_NONE, ctx: '0};
       // A class that the frame before records after its reference writes and its output
       if (f > 0 && f_bad[f-1] == 2) begin
         ctx_err[(f-1)%CtxN] <= ctx_err[(f-1)%CtxN] | (ErrN'(1) << ERR_GEOM_S);
