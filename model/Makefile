@@ -13,8 +13,8 @@ MODELS := stg_ring tnr_ref stg_pipe
 
 # Deliberate test faults, each applied by one sed to a copy of its model, and the report that
 # the copy must fail with (any error where none is given).
-FAULTS := stg_ring_fault1 stg_ring_fault2 tnr_ref_fault1 tnr_ref_fault2 stg_pipe_cut stg_pipe_wrap \
-          stg_pipe_norel stg_pipe_ahead
+FAULTS := stg_ring_fault1 stg_ring_fault2 tnr_ref_fault1 tnr_ref_fault2 tnr_ref_fault3 stg_pipe_cut \
+          stg_pipe_wrap stg_pipe_norel stg_pipe_ahead
 EXPECT_stg_pipe_cut := slot freed with a read in flight
 EXPECT_stg_pipe_wrap := deadlock
 EXPECT_stg_pipe_norel := deadlock
@@ -53,6 +53,11 @@ $(OUT)/tnr_ref_fault1.m: tnr_ref.m | $(OUT)
 # a frame after a bad frame does not bypass
 $(OUT)/tnr_ref_fault2.m: tnr_ref.m | $(OUT)
 	sed 's/^    (byp | !prev_bad) &$$/    true \&/' $< > $@
+	! cmp -s $< $@
+
+# reads ahead without gating
+$(OUT)/tnr_ref_fault3.m: tnr_ref.m | $(OUT)
+	sed 's/^  cnt\[wbuf\] > clamp_row(ah_i, ah_dy)$$/  true/' $< > $@
 	! cmp -s $< $@
 
 # a line cut while half read frees its slot at the cut

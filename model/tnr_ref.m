@@ -25,6 +25,7 @@ type
     buf: buf_t;
     row: row_t;
     dropped: boolean;           -- its frame has ended
+    nxt: boolean;               -- read ahead for the next frame
     done: boolean;
     val: boolean;
   end;
@@ -48,6 +49,12 @@ var
   fifo: rfifo_t;
   res: rfifo_t;
 
+  -- reads of the next frame, issued before it starts at the filter
+  ahead: boolean;
+  ah_dy: dy_t;
+  ah_i: rcount_t;
+  ah_fifo: rfifo_t;
+
   -- memory, ID 1, true where a row holds the data of its buffer's writer
   mem: array [buf_t] of array [row_t] of boolean;
   wq: array [wq_t] of wreq_r;
@@ -56,15 +63,20 @@ var
   rq: array [rq_t] of rreq_r;
   rq_count: rfifo_t;
 
-function ref_row(y: rcount_t): row_t;
+function clamp_row(y: rcount_t; d: dy_t): row_t;
 begin
-  if y + dy < 0 then
+  if y + d < 0 then
     return 0;
-  elsif y + dy > ROWS - 1 then
+  elsif y + d > ROWS - 1 then
     return ROWS - 1;
   else
-    return y + dy;
+    return y + d;
   end;
+end;
+
+function ref_row(y: rcount_t): row_t;
+begin
+  return clamp_row(y, dy);
 end;
 
 function rbuf(): buf_t;
@@ -76,7 +88,9 @@ procedure end_frame();
 begin
   for i: rq_t do
     if i < rq_count then
-      rq[i].dropped := true;
+      if !rq[i].nxt then
+        rq[i].dropped := true;
+      end;
     end;
   end;
   res := res - fifo;
@@ -85,6 +99,23 @@ begin
   undefine bypass;
   undefine dy;
   undefine rd_i;
+end;
+
+procedure drop_ahead();
+begin
+  for i: rq_t do
+    if i < rq_count then
+      if rq[i].nxt then
+        rq[i].dropped := true;
+        rq[i].nxt := false;
+      end;
+    end;
+  end;
+  res := res - ah_fifo;
+  ah_fifo := 0;
+  ahead := false;
+  undefine ah_dy;
+  undefine ah_i;
 end;
 
 startstate "reset"
@@ -106,6 +137,10 @@ begin
   undefine rd_i;
   fifo := 0;
   res := 0;
+  ahead := false;
+  undefine ah_dy;
+  undefine ah_i;
+  ah_fifo := 0;
   undefine wq;
   wq_count := 0;
   wq_perf := 0;
@@ -113,17 +148,58 @@ begin
   rq_count := 0;
 end;
 
+-- READ AHEAD
+-- Once the frame at the filter has requested all of its rows, or reads none,
+-- the next frame may start reading the buffer that this frame writes, if
+-- nothing known yet makes it bypass. The reads keep the gating of the frame
+-- that writes the buffer.
+
+ruleset d: dy_t do
+  rule "reads start ahead"
+    !ahead & !prev_bad &
+    (!active | bypass | rd_i = ROWS) &
+    forall r: row_t do !werr[wbuf][r] end
+  ==>
+  begin
+    ahead := true;
+    ah_dy := d;
+    ah_i := 0;
+  end;
+endruleset;
+
+rule "reference read ahead"
+  ahead & ah_i < ROWS & res < RD_FIFO &
+  cnt[wbuf] > clamp_row(ah_i, ah_dy)
+==>
+begin
+  rq[rq_count].buf := wbuf;
+  rq[rq_count].row := clamp_row(ah_i, ah_dy);
+  rq[rq_count].dropped := false;
+  rq[rq_count].nxt := true;
+  rq[rq_count].done := false;
+  undefine rq[rq_count].val;
+  rq_count := rq_count + 1;
+  res := res + 1;
+  ah_i := ah_i + 1;
+end;
+
 -- FRAME START
 -- The new frame takes the other buffer for writing, and its count starts
--- again before any read of the next frame can look at it.
+-- again before any read of the next frame can look at it. A frame that has
+-- read ahead keeps its reads when it is filtered and drops them when it
+-- bypasses.
 
 ruleset d: dy_t; byp: boolean do
   rule "frame start at the temporal filter"
     !active & wr_row = out_row &
     (byp | !prev_bad) &
-    (byp | forall r: row_t do !werr[1 - wbuf][r] end)
+    (byp | forall r: row_t do !werr[1 - wbuf][r] end) &
+    (!ahead | d = ah_dy)
   ==>
   begin
+    if ahead & byp then
+      drop_ahead();
+    end;
     wbuf := 1 - wbuf;
     cnt[wbuf] := 0;
     for r: row_t do
@@ -144,6 +220,19 @@ ruleset d: dy_t; byp: boolean do
     wr_row := 0;
     rd_i := 0;
     prev_bad := false;
+    if ahead then
+      for i: rq_t do
+        if i < rq_count then
+          rq[i].nxt := false;
+        end;
+      end;
+      rd_i := ah_i;
+      fifo := ah_fifo;
+      ahead := false;
+      undefine ah_dy;
+      undefine ah_i;
+      ah_fifo := 0;
+    end;
   end;
 endruleset;
 
@@ -157,6 +246,7 @@ begin
   rq[rq_count].buf := rbuf();
   rq[rq_count].row := ref_row(rd_i);
   rq[rq_count].dropped := false;
+  rq[rq_count].nxt := false;
   rq[rq_count].done := false;
   undefine rq[rq_count].val;
   rq_count := rq_count + 1;
@@ -184,11 +274,15 @@ begin
   end_frame();
 end;
 
+-- A frame cut short leaves reads behind, and the reads ahead go with them
 rule "frame cut short"
   active & out_row > 0 & out_row < ROWS
 ==>
 begin
   end_frame();
+  if ahead then
+    drop_ahead();
+  end;
   prev_bad := true;
 end;
 
@@ -272,12 +366,16 @@ begin
   else
     -- a row whose write failed is used as a failed read, so its data are free
     assert r.val | werr[r.buf][r.row] "reference read older than the last write";
-    fifo := fifo + 1;
+    if r.nxt then
+      ah_fifo := ah_fifo + 1;
+    else
+      fifo := fifo + 1;
+    end;
   end;
 end;
 
 invariant "reservation covers reads in flight and ready data"
-  res = fifo + rq_count;
+  res = fifo + ah_fifo + rq_count;
 
 liveness "every frame finishes and every write is answered"
-  !active & wq_count = 0 & rq_count = 0 & wr_row = out_row;
+  !active & !ahead & wq_count = 0 & rq_count = 0 & wr_row = out_row;
