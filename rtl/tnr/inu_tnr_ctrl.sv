@@ -201,16 +201,20 @@ module inu_tnr_ctrl
   // Frames reach the filter in the order of their short starts of frame, so each one's event is
   // queued here until its first beat arrives. The head of the queue is the next frame. Every
   // queued frame holds a context, so three entries are enough.
-  logic sof_evt_q;
-  logic [CtxW-1:0] sof_ctx_q;
+  inu_fev_t fev_q;
+  logic sof_evt;
+  logic lng_end_evt;  // a long frame gets no more lines
   logic [CtxN-1:0][CtxW-1:0] ord_q;
   logic [CtxN-1:0][CtxW-1:0] ord_d;
   logic [1:0] ord_cnt_q;
   logic [1:0] ord_cnt_d;
   logic [CtxW-1:0] ord_head;
-  logic [3:0] head_age_q;  // cycles since the head entered the queue, saturating
+  logic [3:0] head_age_q;  // cycles since the head or a long frame's end, saturating
+  logic [CtxN-1:0] lng_done_q;  // the context's frame has all the long lines it will get
 
   assign ord_head = ord_q[0];
+  assign sof_evt = (fev_q.kind == FEV_SHT_PAIR) || (fev_q.kind == FEV_SHT_ABSENT);
+  assign lng_end_evt = (fev_q.kind == FEV_LNG_CLOSE) || (fev_q.kind == FEV_LNG_RELEASE);
 
   always_comb begin
     ord_d = ord_q;
@@ -221,25 +225,23 @@ module inu_tnr_ctrl
       end
       ord_cnt_d = ord_cnt_q - 1'b1;
     end
-    if (sof_evt_q && (ord_cnt_d < 2'(CtxN))) begin
-      ord_d[ord_cnt_d] = sof_ctx_q;
+    if (sof_evt && (ord_cnt_d < 2'(CtxN))) begin
+      ord_d[ord_cnt_d] = fev_q.ctx;
       ord_cnt_d = ord_cnt_d + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sof_evt_q <= 1'b0;
-      sof_ctx_q <= '0;
+      fev_q <= '{kind: FEV_NONE, ctx: '0};
       ord_q <= '0;
       ord_cnt_q <= '0;
       head_age_q <= '0;
     end else begin
-      sof_evt_q <= (fev_i.kind == FEV_SHT_PAIR) || (fev_i.kind == FEV_SHT_ABSENT);
-      sof_ctx_q <= fev_i.ctx;
+      fev_q <= fev_i;
       ord_q <= ord_d;
       ord_cnt_q <= ord_cnt_d;
-      if (arrive || (ord_cnt_q == '0)) begin
+      if (arrive || (ord_cnt_q == '0) || lng_end_evt) begin
         head_age_q <= '0;
       end else if (head_age_q != '1) begin
         head_age_q <= head_age_q + 1'b1;
@@ -266,6 +268,21 @@ module inu_tnr_ctrl
 
   assign prev_bad_now = prev_valid_q &&
       (prev_err_q || (prev_live_q && (ctx_err_i[prev_ctx_q] != '0)));
+
+  // A frame without a long exposure has none to wait for. An event in the cycle after a grant
+  // belongs to the new frame.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lng_done_q <= '0;
+    end else begin
+      if (grant_q) begin
+        lng_done_q[grant_ctx_q] <= 1'b0;
+      end
+      if (lng_end_evt || (fev_q.kind == FEV_SHT_ABSENT)) begin
+        lng_done_q[fev_q.ctx] <= 1'b1;
+      end
+    end
+  end
 
   // FIRST FRAME AFTER ENABLE
   // A frame bypasses when a rise of ENABLE, or reset, lies between the grant of the frame before
@@ -370,8 +387,9 @@ module inu_tnr_ctrl
   // port then shows that frame's settings for one cycle (peek_q), which the port registers take,
   // and the blend pipeline stands still so that no stage reads them. If nothing known yet makes
   // the next frame bypass, its reference reads start at once, while the frame before still
-  // reads its own. The head must have waited a few cycles, so that a class raised with its short
-  // start of frame (the frame before cut short) has reached the context bits.
+  // reads its own. The frame before must have all the long lines it will get, and the head must
+  // have waited 15 cycles since it was queued or since the last long frame's end, so that a class
+  // raised with either event (a frame cut short) has reached the context bits.
   typedef enum logic [2:0] {
     LA_IDLE,
     LA_SELECT,
@@ -399,8 +417,9 @@ module inu_tnr_ctrl
   logic start_buf;
 
   assign look_go = (la_state_q == LA_IDLE) && (ord_cnt_q != '0) && !look_tried_q &&
-      (head_age_q == '1) && ((state_q == F_RUN) || ((state_q == F_IDLE) && !head_valid_i)) &&
-      !rd_pend_q && rd_free && !arrive;
+      (head_age_q == '1) && (lng_done_q[prev_ctx_q] || !prev_live_q) &&
+      ((state_q == F_RUN) || ((state_q == F_IDLE) && !head_valid_i)) && !rd_pend_q && rd_free &&
+      !arrive;
   assign look_sel = (la_state_q == LA_SELECT);
   assign port_hold = (la_state_q == LA_CHECK) || (la_state_q == LA_START);
   assign look_after_enable = passed_q[look_ctx_q] ? rise_between_q[look_ctx_q][prev_ctx_q] :
@@ -830,7 +849,7 @@ module inu_tnr_ctrl
   `INU_ASSERT(look_names_next, look_sel |-> (cfg_sel_q == look_ctx_q))
   `INU_ASSERT(peek_outside_setup, peek_q |-> (state_q inside {F_IDLE, F_RUN}))
   `INU_ASSERT(arrival_in_order, arrive |-> ((ord_cnt_q != '0) && (ord_head == head_ctx_i)))
-  `INU_ASSERT(order_queue_bound, !(sof_evt_q && (ord_cnt_q == 2'(CtxN)) && !arrive))
+  `INU_ASSERT(order_queue_bound, !(sof_evt && (ord_cnt_q == 2'(CtxN)) && !arrive))
   `INU_ASSERT(no_pending_start_at_setup, (state_q == F_SETUP3) |-> !rd_pend_q)
   `INU_ASSERT(keep_only_running_look, keep_q |-> reading_q)
   `INU_ASSERT(reads_of_running_frame,
