@@ -69,9 +69,9 @@ Every pixel link after the join is valid/ready, carries one beat, and has regist
    * - ingress long and short beats to ``inu_stg``
      - ``inu_raw_beat_t``
      - valid with a same-cycle ready. A beat that finds ready low is dropped by ``inu_rx`` and counts as overflow. The ready depends on the beat only through its start-of-line and start-of-frame bits.
-   * - ingress frame events to ``inu_stg``
+   * - ingress frame events to ``inu_stg``, and to ``inu_tnr`` for the order of frames
      - ``inu_fev_t``
-     - one event a cycle, applied before a beat of the same cycle. A long-frame event comes only with a long start of frame or with no long beat, and ``lng_abort`` only with a line's first beat, so ``inu_stg`` answers the long ready without them.
+     - one event a cycle, applied before a beat of the same cycle. A long-frame event comes only with a long start of frame or with no long beat, and ``lng_abort`` only with a line's first beat, so ``inu_stg`` answers the long ready without them. ``inu_tnr`` registers the events and uses only those of short starts of frame.
    * - ingress short frame end to ``inu_stg``
      - ``sht_end``, one bit from a register
      - no ready. It comes in place of the beat of a short start of frame that ``inu_rx`` discards, or in the cycle after the last beat of a short line ``HEIGHT`` - 1 that ended short, never with a short beat, and ``inu_stg`` keeps it until the short FIFO has room.
@@ -151,7 +151,9 @@ The ring reader and the join of ``inu_stg`` read the geometry once, at the frame
 
 ``inu_snr`` drains. A filtered frame ends with its two-row flush, and the unit takes the next frame's first beat only after the frame's last filtered beat has left its pipeline, so no frame boundary is ever inside it. A bypassed frame has no flush and no stage behind the input that reads settings. The unit then points its select at the new context and holds the first beat for two cycles until the struct shows it, which is all that the settings add to a frame start. The settings that feed multipliers and wide adds (knee, slope, scales, compander) are registered once behind the port for timing. The first step of a frame needs them three cycles after its beat is taken, so the register adds no stall.
 
-``inu_tnr`` moves its select only once its 49-stage blend pipeline and its reference reader have drained, because after a frame's last beat only that pipeline reads settings (the reference writer keeps the burst address that it took with the frame's first code, and the next frame's read needs only that frame's settings and the stored settings of its buffer), so a frame's first beat is taken five cycles after it reaches the unit's input FIFO or after the previous frame has drained, whichever is later. Every setting that feeds a multiply, an add or a compare (geometry, reference bases, offsets, compander, knee, slope and scales) is kept in a register behind the port, because that arithmetic leaves no room for the input delay that layout gives a unit's ports. The registers show the new context from the second of the three setup cycles after the select, ahead of the first beat, so they add no stall. The blend table and the enables are read at the port.
+``inu_tnr`` moves its select to a new frame only once its 49-stage blend pipeline has drained, because after a frame's last beat only that pipeline reads the frame's settings. The reference writer keeps the base, buffer and generation that it took at the frame's setup, and the reference reader keeps the settings of the frame whose reads it issues. A frame's first beat is therefore taken five cycles after it reaches the unit's input FIFO or after the previous frame has drained, whichever is later. Every setting that feeds a multiply, an add or a compare (geometry, reference bases, offsets, compander, knee, slope and scales) is kept in a register behind the port, because that arithmetic leaves no room for the input delay that layout gives a unit's ports. The registers show the new context from the second of the three setup cycles after the select, ahead of the first beat, so they add no stall. The blend table and the enables are read at the port.
+
+To start the next frame's reference reads early (Reference buffers), the select of ``inu_tnr`` also names the next frame for a single cycle, while a frame runs or between frames. The struct then shows that frame for one cycle (the look-ahead cycle). In that cycle the blend pipeline stands still and the registers behind the port keep their contents, so no stage of the running frame reads the other frame's settings. The frame control's registers of geometry, bases and offsets take the next frame's values in that cycle and hold them for two more, while it checks them and starts the reads. This costs the pipeline one cycle per frame, where a second copy of the blend table would cost 144 flip-flops.
 
 The spatial filter's tap weight is the product of a spatial weight per tap class and a range weight per code difference. ``inu_snr`` forms these products once per frame from its struct into a table, with the rounding of the datapath note, and reads the table in the window instead of multiplying. The table holds 49 entries of 8 bits: the axial, diagonal and green-diagonal classes by the 16 range entries, and one entry for the centre tap, whose difference is always zero. One multiplier writes an entry a cycle from the cycle the first beat is taken, so the table is ready 51 cycles later. The frame's first window reaches the table no earlier than 74 cycles after that beat, because it needs two lines of at least 32 beats and the pipeline in front of the table, so the table costs no stall. The previous frame has drained before the build starts, so one table serves, and a second one for its flush would only add 392 flip-flops.
 
@@ -278,10 +280,10 @@ The weight table starts on the cycle that the frame's first beat is taken, as be
      - Blend stages 3 to 11, current compander C(y) of both pixels, output FIFO, the current compander and scale settings
      - 26,087
    * - ``inu_tnr_ctrl``
-     - Frame control, settings select, reference-buffer records, error and done events, reader ``inu_tnr_rd``, writer ``inu_tnr_wr``
+     - Frame control, order of frames, settings select and look-ahead, reference-buffer records, error and done events, reader ``inu_tnr_rd``, writer ``inu_tnr_wr``
      - 20,512
 
-The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``. In ``make synth`` the partitions have 178, 425 and 385 input bits and 206, 103 and 363 output bits in the order of the table, and no input-to-output path. The blend pipeline still moves as one, under the enable formed from the output FIFO's level and the writer's room flag. Both are flip-flops, and each partition forms its own copy of the enable from them, so only the two levels cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
+The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``. In ``make synth`` the partitions have 178, 425 and 385 input bits and 206, 103 and 363 output bits in the order of the table, and no input-to-output path. The blend pipeline still moves as one, under the enable formed from the output FIFO's level, the writer's room flag and the look-ahead flag of the frame control. All three are flip-flops, and each partition forms its own copy of the enable from them, so only these registers cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
 
 Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flops. The front gets the input FIFO, because the compander's first multiply must start at a flop, and it registers the compander set of the read buffer from the record that the frame control selects at the frame's setup. Each setting that feeds arithmetic is registered in the partition that computes with it. The cut between front and back sits after stage 2, whose slope product leaves a register, so the back's first stage is only a clamp. The cuts add no cycle, and the latencies of the filter are those of the unit before the cut.
 
@@ -318,7 +320,20 @@ The join pops a short beat only when the long beat for it is at the head of the 
 Reference buffers
 -----------------
 
-``inu_tnr`` keeps a record of each reference buffer: the settings it was written with, the number of rows whose write responses have returned, and its failed rows. A frame with ``TNR_EN`` set decides at its start at the temporal filter whether it bypasses and which buffer it writes. The record of that buffer, and with it the count of answered rows, starts again at that moment, before any read of the following frame can look at it. The frame's reference reads start only then, once the bypass is known, so no read has to be cancelled because the frame before turned out bad. A read of row r is issued only when the count has passed r or the writing frame's last write response has returned.
+``inu_tnr`` keeps a record of each reference buffer: the settings it was written with, the number of rows whose write responses have returned, and its failed rows. A frame with ``TNR_EN`` set decides at its start at the temporal filter whether it bypasses and which buffer it writes. The record of that buffer, and with it the count of answered rows, starts again at that moment, before any read of the following frame can look at it. A read of row r is issued only when the count has passed r or the writing frame's last write response has returned.
+
+A frame's reads usually start before the frame reaches the filter, so that their round trip (about 520 cycles at 1 µs with the setup) overlaps the end of the frame before. Otherwise every frame would pay that round trip on top of its beats, which at the minimum period of 1,300 cycles does not fit 64 x 15 frames with 86-cycle line pairs. Frames reach the filter in the order of their short starts of frame, so the frame control queues the context of every ``FEV_SHT_PAIR`` and ``FEV_SHT_ABSENT`` event and takes the head of the queue as the next frame. The order of grants would not do, because a short frame without a partner can be granted after a long frame that still waits for its partner and reach the filter first, and a long frame released without a partner never reaches it. Every queued frame holds a context, so the queue has three entries.
+
+The frame control looks ahead at the head (Settings distribution) once the reader has issued every read of the running frame and the frame before has all the long lines that it will get, which the frame events show (its long frame closed or released, or none). A frame whose long frame stops short waits at the join until a later long start of frame cuts it, and records ``GEOM_L`` only then, long after the next frame's short start of frame. The head must also have waited 15 cycles since it was queued and since the last long frame's end, so that a class raised with either event (a frame cut short) has reached the context bits. The head then reads ahead if all of these hold:
+
+- it has ``TNR_EN`` set,
+- the last writing frame wrote a buffer, and that buffer holds the head's ``WIDTH``, ``HEIGHT`` and base address,
+- no write of that buffer has failed so far,
+- the frame before is not bad so far, and no rise of ``ENABLE`` makes the head bypass (the records below, read for the head).
+
+Its reads go to that buffer under the usual gating, which for a buffer still being written waits for the running frame's write responses. The reader issues the requests of the head while its data side still delivers the running frame. It counts the words that each of the two frames has requested, and the unpacker takes a word only while the frame that it delivers has one to come, so the head's first word waits at the head of the read FIFO. A frame that ends with all its lines has taken every row that it requested, so the head then takes the data side over. A frame that ends with fewer lines leaves words behind, and the reader drops them together with the reads of the head. Such a frame is bad, so the head bypasses anyway.
+
+The bypass is still decided when the frame's first beat is at the filter (datapath note, Temporal filter). A frame that read ahead keeps its reads when it is filtered and reads the same buffer, and drops them otherwise (interface note, DRAM layout). A frame without reads ahead starts its reads once the reader is idle. The look-ahead, the queue and the second frame in the reader add 133 flip-flops to ``inu_tnr_ctrl`` and no RAM. The reader keeps the base, row pitch, ``WIDTH``, ``HEIGHT`` and offsets of the frame whose requests it issues (76), the last used beat of a row for that frame (12), the word counts of both frames (16) and two state bits. The frame control adds the registered frame event, the queue and its age (17), a bit per context for the end of its long frame (3) and the look-ahead state (13), and keeps the writer's base in a register of its own (32) instead of the reader's base and row pitch (37) and a start flag.
 
 Two bypass conditions are judged in the cycle that the frame's first beat reaches the head of the unit's input FIFO, whatever the frame control is doing then:
 

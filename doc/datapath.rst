@@ -108,7 +108,7 @@ Frame decisions. For a frame with ``TNR_EN`` = 0 the output is the input, nothin
 - a reference write of the read buffer has been answered with an error by the time the frame's bypass is decided,
 - the read buffer's stored ``WIDTH``, ``HEIGHT`` or base address differs from the frame's ``WIDTH``, ``HEIGHT`` and ``REF_BASE`` of that buffer.
 
-A bypassed frame outputs its input and writes the reference. After the frame, the write buffer holds the frame's settings.
+A bypassed frame outputs its input and writes the reference. After the frame, the write buffer holds the frame's settings. The filter may start a frame's reference reads before the frame reaches it (interface note, DRAM layout), but the decision is taken as above when the frame's first beat is at the filter, and reads started earlier never change it.
 
 Filtered pixels. Output pixel (x, y) reads the stored code ``cr`` at ``(cl(x + DX, W), cl(y + DY, HEIGHT))``. The function ``cl`` keeps a coordinate that is inside 0 to N - 1 and otherwise moves it to the nearest coordinate of the same parity inside: ``cl(v, N) = v mod 2`` for v < 0, and for v > N - 1 the largest coordinate below N with the parity of v. An offset wholly outside the frame therefore reads only the edge row or column. The row clamp uses ``HEIGHT`` even in a frame cut short, because the reference holds ``HEIGHT`` rows. With C_R and E_R using the read buffer's stored compander set::
 

@@ -584,6 +584,8 @@ Requests that meet
      - Read as usual. A full ring whose lines have all returned their write responses never stops the reader.
    * - Ring or reference read data that return after their frame has ended
      - Dropped. They keep their read FIFO space until they return. An error response on them records ``RING_ERR`` for a ring read and no class for a reference read.
+   * - Reference reads that a frame issued before its start at the temporal filter, when the frame then bypasses
+     - Dropped at its start. Data that return later are dropped and keep their read FIFO space until they return, and an error response on them records no class.
    * - Prefetched reference read of a cut frame against the next frame's write of the same row
      - The order is free. The read data are dropped.
    * - Histogram bin hit on consecutive cycles
@@ -633,7 +635,7 @@ DRAM layout
 
 The ring holds 128 line slots at ``RING_BASE``. Every slot has the same pitch, P_ring = ceil(``MAX_WIDTH`` · ``IN_BITS`` / 2048) bursts of 256 bytes, whatever ``WIDTH`` is, so a change of ``WIDTH`` never moves a slot. Slot s starts at ``RING_BASE`` + 256 · P_ring · s.
 
-Reference buffers A and B each hold ``HEIGHT`` rows of P_ref = ceil(``WIDTH`` · 12 / 2048) bursts. Row r starts at base + 256 · P_ref · r. A filtered frame writes one reference row for each output line, so a frame cut short writes only the rows of the lines it has, and the rows past them keep what an earlier frame wrote. A frame issues its first reference read only after its start of frame at the temporal filter, where its bypass is decided, so a bypassed frame reads nothing. The ring and the two reference buffers must not overlap. Overlapping regions fall under the rule for fields outside their range.
+Reference buffers A and B each hold ``HEIGHT`` rows of P_ref = ceil(``WIDTH`` · 12 / 2048) bursts. Row r starts at base + 256 · P_ref · r. A filtered frame writes one reference row for each output line, so a frame cut short writes only the rows of the lines it has, and the rows past them keep what an earlier frame wrote. A frame with ``TNR_EN`` set may issue reference reads before its start of frame reaches the temporal filter, where its bypass is decided, once the frame before it at the filter has issued all of its own. It does so only when the buffer that it would read holds its ``WIDTH``, ``HEIGHT`` and base address and nothing known by then makes it bypass. A frame that bypasses after all, because the frame before it turned bad or a write of that buffer failed in the meantime, drops these reads. It has then read at most the first eight bursts that it would read as a filtered frame, in the same order and under the same wait for write responses (Requests that meet). Every other bypassed frame reads nothing. The ring and the two reference buffers must not overlap. Overlapping regions fall under the rule for fields outside their range.
 
 A line is packed from its first pixel, ``IN_BITS`` (ring) or 12 (reference) bits a pixel, the first pixel in the lowest bits of the lowest byte. Bit k of the line is bit (k mod 128) of beat floor(k / 128) of the line. The line's last burst is written in full, and bytes past the line's last bit have their write strobes low. Bits of a partly used byte past the last pixel are written as 0.
 

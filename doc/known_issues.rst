@@ -10,8 +10,6 @@ Targets
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 - ``.ci/run`` took 1,657 s on two cores while three layouts and ``make gls`` loaded the other cores. That is inside the aim of half an hour for the six targets, but ``make lint``, ``make elab`` and ``make test`` took 844 s together against their own aim of ten minutes, with 793 s in ``make test``. ``make mutants`` took 739 s. It has not been timed on an idle machine.
 
-- ``min_period_tnr_dense`` fails and is listed in ``dv/tests/known_issues.txt``. Frames of 64 x 15 at stagger 11 with 86-cycle line pairs, long starts of frame 1,300 cycles apart and the temporal filter on meet the context budget of the interface note (Configuration and shadowing), but they fall behind, and frame 15 is joined with its long exposure lost. The same frames with the filter off keep up, and so do ``min_period_tnr`` and the cases at 148, 92 and 76 pixels. The cause has not been pinned down. The four streams keep the memory 74% busy in that case, and the temporal filter still issues a frame's first reference read only once the frame's first beat has arrived, so every frame costs its beats plus one read round trip of about 520 cycles at 1 µs, while the ring reader now reads a frame during the end of the frame before. Hiding the filter's round trip needs the next frame announced to the filter before its first beat and reads that a bypassed frame may then drop, which changes the rule of the interface note that a bypassed frame reads nothing. A change that let the filter decide a frame while the frame before drains (about 45 cycles a frame, with a second copy of the blend table) did not make the case pass and was not taken.
-
 Layout and gate-level check
 ---------------------------
 
@@ -41,6 +39,11 @@ Weaknesses
 - Whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context ``inu_csr`` grants to the next frame, which the notes do not state (design review, W3, open).
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
+- ``tnr_look_dropped_first`` fails and is listed in ``dv/tests/known_issues.txt``. Frame 2 starts its reference reads ahead, and frame 1 then records a reference write error, so frame 2 bypasses and drops the reads, as the interface note (DRAM layout) allows. The model gives reference rows only for filtered frames, and no filtered frame of the case reads the buffer that frame 1 wrote, so the DRAM layout checker finds no frame for the eight reads. The model needs the rows that such a frame may read (the first eight bursts of its reads as a filtered frame, with its own ``DY`` and ``DX``), as rows that it may read but need not. ``tnr_look_dropped`` drops reads the same way in frame 4 and passes only because frame 2 read the same rows of the same buffer (see the item on the layout checker below).
+- The reads ahead of the temporal filter (architecture note, Reference buffers) have not been through ``make synth``, ``make pnr``, ``make gls`` or ``make mutants``. The cell, flip-flop and port-bit counts and the layout results of ``inu_tnr`` and its partitions in the notes and the README were measured before them. The change adds 133 flip-flops to ``inu_tnr_ctrl``, five input bits (the frame events) to ``inu_tnr`` and ``inu_tnr_ctrl``, one output bit to ``inu_tnr_ctrl`` and one input bit to each of ``inu_tnr_front`` and ``inu_tnr_back``, all registered, and no RAM.
+- No case reaches the drop of reads ahead when the frame before ends with fewer lines than ``HEIGHT`` (``ahead_lost_o`` of ``inu_tnr_rd``). Such a frame is cut or has overflowed, and its class reaches the context bits within the 15 cycles that the frame control waits after the next frame's short start of frame or the end of a long frame, so the next frame does not read ahead. The 15 cycles are a margin chosen by hand, not a bound taken from the RTL of ``inu_rx`` and ``inu_csr``. Only ``tnr_ref.m`` of ``make model`` checks the drop.
+- The ``inu_tnr`` unit testbench sends each frame's short start of frame event right after its grant, a few cycles before the frame's first beat, so reads ahead seldom overlap a running frame there. The top-level cases run them, and the minimum-period cases start every read ahead.
+- No case injects a read error on reads ahead that are then dropped. The interface note (Requests that meet) records no class for them, and the RTL records ``REF_ERR`` only for a beat that the filter takes.
 - ``inu_tnr_ctrl`` keeps four failed reference rows per buffer. From the fifth failed row on, every later row of that buffer counts as failed, which the notes do not state and no case reaches.
 - A ``WIDTH`` above ``MAX_WIDTH`` (out of range) can hold a frame until the next short start of frame, because ``inu_rx`` ends lines at ``MAX_WIDTH``/2 beats while the join waits for ``WIDTH``/2, so no frame end is raised for a short line ``HEIGHT`` - 1. The interface note promises that a field outside its range never hangs the block.
 - ``tnr_bad_after_wresp`` reaches the filter's decision as the fault report describes, but its end of frame of frame 1 is first offered before the line past ``HEIGHT`` arrives, so that beat's error bit is 0 and ``GEOM_S`` is checked through ``ERR_CNT`` and ``IRQ_STATUS`` instead of ``FRAME_STATUS``.
@@ -63,7 +66,7 @@ Weaknesses
 - Between the ends of the build parameter ranges only one build, (2686, 13, 37), is run, by ``make lint``, ``make elab``, the macro tilings and three top-level cases. No other unit testbench runs it.
 - The rule that every line buffer holds companded values is met in this reading: the short FIFO holds the sensor's own codes before linearization, the spatial filter's rows hold 12-bit companded codes, and the merge's ghost rows hold an 8-bit metric, which is smaller than a code. No test checks it beyond the storage widths that ``make synth`` reports.
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (model check note, What the models leave out).
-- The DRAM layout checker matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
+- The DRAM layout checker matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. The reads that a frame drops when it bypasses after reading ahead are checked only this way. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in the ``inu_csr`` unit testbench, because the short FIFO level is not visible at the ports. Arbitration by least slack has no simulation check, because the ports show only the granted request, and only the ``inu_mem`` proof covers it.
 - ``stats_settings_b2b`` cannot show at the ports whether the next frame's first beat reaches the statistics tap within six cycles of the previous end of frame, the window of review case U5. On the RTL before the settings change the closest frames leave the output 44 cycles apart, and a frame with a long exposure follows at least 350 cycles after the frame before, which is close to one ring read latency of the case. These figures were not measured on the current RTL (design review, Review of the settings distribution, U5).
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.

@@ -25,15 +25,15 @@ Models
      - 846,013
      - 16 s
    * - ``tnr_ref.m``
-     - 2 rows of 1 burst, buffers A and B, row offset -1, 0 or +1, read FIFO of 2 bursts, 2 writes in flight
-     - 22,968
-     - under 1 s
+     - 2 rows of 1 burst, buffers A and B, row offset -1, 0 or +1, read FIFO of 2 bursts, 2 writes in flight, reads of the next frame ahead
+     - 966,414
+     - 10 s
    * - ``stg_pipe.m``
      - 2 slots, 2 lines a frame, 2 bursts a line, 2 contexts, 2 short frames waiting, read FIFO of 2 bursts, 4 read tags, 2 descriptors, 2 write bursts held by the writer
      - 966,816
      - 214 s
 
-States and run times are from ``make model`` on 2 threads (``THREADS=2``). ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took 282 s on a shared machine while other builds ran, 214 s of it in ``stg_pipe.m``. It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
+States and run times are from ``make model`` on 2 threads (``THREADS=2``). ``make model`` also builds each model with a deliberate test fault and requires the check to report it, so a model that can no longer fail is caught. The whole target took 282 s on a shared machine while other builds ran, 214 s of it in ``stg_pipe.m``, before ``tnr_ref.m`` had its reads ahead. With them it took 167 s on 4 threads (``THREADS=4``). It ends non-zero when a model reports an error, does not finish within 300 s, or cannot be built or run.
 
 Outside ``make model``, we ran the pipeline model once at 3 slots (a sequence of 6). It passed with 2,266,990 states in 911 s, so the target uses 2 slots, where a frame of two lines already fills the ring. With the release marks and no restriction on context reuse, the 3-slot run passed again with 2,173,674 states in 815 s on 2 threads. Both 3-slot runs were made before the reader could move on ahead of the join, and the present model has not been run at 3 slots.
 
@@ -115,11 +115,11 @@ Four deliberate test faults are applied by ``make model`` to copies of ``stg_pip
 Reference buffers
 -----------------
 
-``tnr_ref.m`` contains the frames at the temporal filter with their bypass and row offset, the reference reader with its read gating, the write-back, cut frames, and the swap of buffers A and B at every frame. A frame must bypass after a bad frame (the first frame, a cut frame) and when a write error of the buffer it would read is already known.
+``tnr_ref.m`` contains the frames at the temporal filter with their bypass and row offset, the reference reader with its read gating, the write-back, cut frames, and the swap of buffers A and B at every frame. A frame must bypass after a bad frame (the first frame, a cut frame) and when a write error of the buffer it would read is already known. The next frame may read ahead, with a row offset of its own, once the frame at the filter has requested all its rows or reads none, while the frame before is not yet bad and no write error of the buffer is known. It reads the buffer that the frame at the filter writes, under the same gating. Its reads are kept when it starts filtered with that offset, and dropped when it bypasses or when the frame before is cut short.
 
 The checks are that a reference read never returns data older than the last write of that row by the frame that wrote the buffer, unless that write failed (the row is then used like a failed read), that write responses of one buffer come back in row order, that no reference write meets a read whose data will be used, and the same deadlock check as the ring.
 
-Test faults, applied to copies: no read gating (fault 1, caught as a stale read in 11 steps, which is review case R1), and a frame after a bad frame that does not bypass (fault 2, caught as a deadlock, because its gated read waits for rows that were never written).
+Test faults, applied to copies: no read gating (fault 1, caught as a stale read in 11 steps, which is review case R1), a frame after a bad frame that does not bypass (fault 2, caught as a deadlock, because its gated read waits for rows that were never written), and reads ahead without gating (fault 3, caught as a reference write that meets a live read, because the read of a row goes out before the running frame writes it).
 
 Points the models decide
 ------------------------
@@ -129,7 +129,7 @@ The models had to decide the points below. The interface note states the ones se
 - A line whose read is partly issued when its frame ends at the join (a frame cut short) is not freed at once. No further burst of it is issued, and the slot is freed when the last burst already requested has returned. Freeing it at once lets the ring write a new line into the slot while the old read is still in flight (test fault 1 of the ring model).
 - A slot of a released line can be freed while its writes are still in flight. This is safe because ring writes share one ID, so the new line's writes are performed after the old ones and the reader waits for the new line's responses. The writer must take no further beat of a line once its frame is released. The bursts that it has already buffered are still written, which is safe for the same reason, and the pipeline model writes them.
 - Read data of a frame that has ended are dropped when they return. In the model they keep their read FIFO space until then.
-- The reference reads of a frame start at its start of frame at the temporal filter, when the bypass decision is known. A reader that prefetched the next frame's rows earlier would have to cancel them when the current frame turns out bad.
+- The next frame's reference reads may start before its start of frame at the temporal filter, and they are dropped when that frame bypasses after all or the frame before is cut short. Its reads wait for the write responses of the frame at the filter, which writes the buffer they read, like any read.
 - The ring reader reads a line only after the write responses of all its bursts, skips a closed bad line without waiting for them, and takes a line as answered when the write-response pointer is 1 to 128 lines past it. The architecture note now states these points.
 - The write-response count of a buffer starts again at the start of the frame that writes it, before any read of the following frame can look at it.
 - A prefetched reference read of a frame that is cut short can meet the next frame's write of the same row. Its data are dropped, so the order is free.
@@ -153,6 +153,7 @@ In the message models:
 - The context allocation and its limit of three, the arbitration in ``inu_mem`` and its limit of 16 read bursts.
 - The column offset and the read of a row shifted off a burst boundary, and reference rows of more than one burst.
 - In the reference model, a frame starts at the filter only after every write of the frame before it has been issued (not answered).
+- In the reference model, the read FIFO of the reads ahead is kept apart from that of the frame at the filter. The RTL shares one FIFO and counts the words of each frame, so the handover of the data side at a frame end that leaves nothing behind is checked only by simulation (``handover_at_row_start`` and the word counts of ``inu_tnr_rd``).
 
 Counterexamples
 ---------------

@@ -32,7 +32,7 @@ Features and cases
      - ``ratio_1``, ``ratio_16``, ``clip_both``, ``ghost_rect``, ``accuracy``
      - ``both_clipped``, ``ghost_weight_max``
    * - Temporal filter: blend, offsets, bypass rules, compander change
-     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``, ``tnr_odd_height`` (an odd ``HEIGHT`` of 11 with ``DY`` of 2 and 62, so that the row clamp lands on both parities below the last row), ``ghost_odd_height`` (13 rows, ``DY`` of -4 and 4, all three filters on), ``tnr_bad_after_wresp`` (a short line past ``HEIGHT`` 400 cycles after the last line of a filtered frame, after its last reference row was answered and while its end of frame is held at the output, so the next frame must bypass), ``tnr_first_after_enable_missing`` (``ENABLE`` cleared 300 cycles before a frame's long start of frame and set again 100 cycles after its short one, so both are discarded, then a long frame without a short exposure, released at S + 3 lines, so the next whole frame is the first to reach the filter and must bypass)
+     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``, ``tnr_odd_height`` (an odd ``HEIGHT`` of 11 with ``DY`` of 2 and 62, so that the row clamp lands on both parities below the last row), ``ghost_odd_height`` (13 rows, ``DY`` of -4 and 4, all three filters on), ``tnr_bad_after_wresp`` (a short line past ``HEIGHT`` 400 cycles after the last line of a filtered frame, after its last reference row was answered and while its end of frame is held at the output, so the next frame must bypass), ``tnr_first_after_enable_missing`` (``ENABLE`` cleared 300 cycles before a frame's long start of frame and set again 100 cycles after its short one, so both are discarded, then a long frame without a short exposure, released at S + 3 lines, so the next whole frame is the first to reach the filter and must bypass), ``tnr_look_dropped`` (the minimum-period timing of ``min_period_tnr_dense`` with a write error on reference row 12 of frame 3, which reaches the filter after frame 4 has started its reads ahead and before frame 4 is decided, so frame 4 bypasses and drops them), ``tnr_look_dropped_first`` (the same on frame 1, the first filtered frame, a known issue)
      - ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``, ``tnr_offset_outside``
    * - Spatial filter and its flush
      - ``snr_edges``, ``snr_noise``, ``snr_odd_height`` (11 and 9 rows), ``snr_weights_b2b`` (spatial and range weights changed on each of ten back-to-back frames), ``cut_frame``, ``cut_3840``
@@ -55,7 +55,7 @@ Features and cases
    * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame, and starts of frame that arrive while it is clear and end a cut long frame with a partner (``enable_clear_cut_long``), one without (``enable_clear_unpaired``) or a cut short frame (``enable_clear_cut_short``), each with a poll that the cut frame has left before ``ENABLE`` is set again. On dense 96 x 10 frames (``enable_clear_cut_dense``), ``ENABLE`` cleared between a frame's two starts of frame while the short frame before is cut mid-line, a long frame without a short exposure cut mid-line by a long start of frame that arrives while ``ENABLE`` is clear, and settings applied while it is clear, which the discarded long start of frame leaves pending and the next short start of frame takes once ``ENABLE`` is set between the two
      - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``, ``enable_clear_cut_long``, ``enable_clear_unpaired``, ``enable_clear_cut_short``, ``enable_clear_cut_dense``
      -
-   * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``). Without stalls, 16 frames of 64 x 11 at stagger 8 with the temporal filter on, 105-cycle line pairs, long starts of frame 1,365 cycles apart, reads after 450 cycles and write responses after 20, every frame delivered whole and ``MISSING`` never counted (``min_period_tnr``), and the same at the 1,300-cycle period for 148 x 7 at stagger 4 with 164-cycle line pairs, 92 x 10 at stagger 7 with 124 and 76 x 11 at stagger 8 with 102 (``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``) and 64 x 15 at stagger 11 with 86 (``min_period_tnr_dense``, a known issue)
+   * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``). Without stalls, 16 frames of 64 x 11 at stagger 8 with the temporal filter on, 105-cycle line pairs, long starts of frame 1,365 cycles apart, reads after 450 cycles and write responses after 20, every frame delivered whole and ``MISSING`` never counted (``min_period_tnr``), and the same at the 1,300-cycle period for 148 x 7 at stagger 4 with 164-cycle line pairs, 92 x 10 at stagger 7 with 124 and 76 x 11 at stagger 8 with 102 (``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``) and 64 x 15 at stagger 11 with 86 (``min_period_tnr_dense``)
      - ``ctx_stall_limit``, ``ctx_stall_past``, ``min_period_tnr``, ``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``, ``min_period_tnr_dense``
      -
    * - Starts of frame that find every context held and end the frame in progress: a short one that cuts a short frame in the middle of its sixth line, with a poll that the cut frame has left before any later start of frame arrives (``cut_no_context``), and a long one that cuts a long frame in the middle of its seventh line while its short frame still arrives, whose later short lines are joined with the long exposure absent (``cut_no_context_long``), each followed by good frames. ``cut_no_context_mixed`` refuses one start of frame of a pair and discards the other because ``ENABLE`` is clear, in both orders, each after a short frame cut mid-line and with a poll that it has left. In ``cut_open_long_refused`` a long frame cut mid-line stays open behind two frames without a long exposure, so the long start of frame that ends it finds all three contexts held and is refused, and the short start of frame after it arrives while ``ENABLE`` is clear. A poll checks that the three frames leave before any start of frame is taken

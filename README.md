@@ -83,7 +83,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Line and branch coverage of the RTL | 90% | 98.7% lines, 99.4% branches, 19 of 19 cover points of the test plan, 22 of 22 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
-| Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, eight deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
+| Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, nine deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the four builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
 | CI time, six targets | aims at half an hour | 1,657 s on two cores, other cores loaded | `.ci/run` |
 
