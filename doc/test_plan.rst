@@ -47,7 +47,7 @@ Features and cases
      - ``stats_b2b``, ``stats_lock``, ``unit/stat`` (among others a frame that ends under ``STAT_LOCK`` followed at the tap with no idle cycle by a frame of two-pixel zones, once in each bank, so that the clear of the bank meets the last zone update of the discarded frame. It reaches the cover statement ``cover_clear_kill`` of ``inu_stat_zone``)
      - ``stat_lock_overrun``
    * - Register shadowing and contexts
-     - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak)
+     - ``regs_b2b``, ``width_change_ring``, ``enable_between``, ``unit/csr`` (requests that meet on a register, among them a write of ``SFIFO_PEAK`` in the cycle of a new peak, and ``WIDTH`` written above ``MAX_WIDTH``, also through single byte strobes, read back and committed), ``width_above_max`` (``WIDTH`` written as 8190 and as ``MAX_WIDTH`` + 2 in the 1280 build between frames of 1,280-pixel lines, two of them with a short last line, then no input until each frame has left and freed its context, with ``GEOM`` read back after each)
      -
    * - Settings of the previous frame still in use at a frame start: a mid-line cut followed by a ``WIDTH`` change, reference writes of a frame whose successor has moved ``WIDTH`` and both bases, statistics settings on frames that queue at the merge, merge settings on frames whose first beat meets the previous frame's last beats at the merge's input, temporal filter and compander settings on frames whose first beat reaches the filter while the previous frame's last pixels are still being blended, ``APPLY`` between the two starts of frame of one frame, and frames that each find every context free (before and after a reset)
      - ``cut_width_change``, ``ref_settings_b2b``, ``stats_settings_b2b``, ``mrg_settings_b2b`` (64x8 frames on dense timing with the output ready in 50% of the cycles, ``RATIO``, ``KNEE`` and ``KNEE_LOG2`` changed on each, four of six without a long exposure so that they queue right behind the frame before, and the last long pixels of the other two on the knee ramp. It reaches the cover statement ``frame_start_waits`` of ``inu_mrg``), ``tnr_settings_b2b`` (four 64x8 frames with the temporal filter on and the output always ready, the compander, ``TNR_SCALE``, ``NR_SEL`` and ``BLEND_LUT`` changed on each and the offset on two. The third and fourth frames have no long exposure, so their first beats queue right behind the frame before, and the third frame's settings are applied between the second frame's two starts of frame, so its first beat arrives in the cycle after that frame's last one. A copy of the RTL in which ``inu_tnr`` moves its select without waiting for the drain fails on the assertion ``select_held_until_drained``, and with that assertion removed at output frame 1, line 7), ``apply_between_sof``, ``snr_weights_sparse``, ``reader_ahead_widen`` and ``reader_ahead_narrow`` (a frame without a long exposure at stagger 0 between a 64 x 8 and a 128 x 10 frame, and the other way round, the new geometry applied before the next long start of frame, while the last ring read of the first frame is still in flight)
@@ -55,8 +55,8 @@ Features and cases
    * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame, and starts of frame that arrive while it is clear and end a cut long frame with a partner (``enable_clear_cut_long``), one without (``enable_clear_unpaired``) or a cut short frame (``enable_clear_cut_short``), each with a poll that the cut frame has left before ``ENABLE`` is set again. On dense 96 x 10 frames (``enable_clear_cut_dense``), ``ENABLE`` cleared between a frame's two starts of frame while the short frame before is cut mid-line, a long frame without a short exposure cut mid-line by a long start of frame that arrives while ``ENABLE`` is clear, and settings applied while it is clear, which the discarded long start of frame leaves pending and the next short start of frame takes once ``ENABLE`` is set between the two
      - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``, ``enable_clear_cut_long``, ``enable_clear_unpaired``, ``enable_clear_cut_short``, ``enable_clear_cut_dense``
      -
-   * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``). Without stalls, 16 frames of 64 x 11 at stagger 8 with the temporal filter on, 105-cycle line pairs, long starts of frame 1,365 cycles apart, reads after 450 cycles and write responses after 20, every frame delivered whole and ``MISSING`` never counted (``min_period_tnr``), and the same at the 1,300-cycle period for 148 x 7 at stagger 4 with 164-cycle line pairs, 92 x 10 at stagger 7 with 124 and 76 x 11 at stagger 8 with 102 (``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``) and 64 x 15 at stagger 11 with 86 (``min_period_tnr_dense``)
-     - ``ctx_stall_limit``, ``ctx_stall_past``, ``min_period_tnr``, ``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``, ``min_period_tnr_dense``
+   * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``). Without stalls, 16 frames of 64 x 11 at stagger 8 with the temporal filter on, 105-cycle line pairs, long starts of frame 1,365 cycles apart, reads after 450 cycles and write responses after 20, every frame delivered whole and ``MISSING`` never counted (``min_period_tnr``), and the same at the 1,300-cycle period for 148 x 7 at stagger 4 with 164-cycle line pairs, 92 x 10 at stagger 7 with 124 and 76 x 11 at stagger 8 with 102 (``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``) and 64 x 15 at stagger 11 with 86 (``min_period_tnr_dense``, a known issue). With the memory at 75%, 16 frames at the shortest period that ``dv/model/period.py`` finds for each of 18 points of width 64 to 256, height 8 to 16, stagger 0 to ``HEIGHT`` - 3 and line pairs from the densest legal to 256 cycles, the spatial filter on and off, the temporal filter on and, in two, off (verification note, Frame period cases), five of them known issues
+     - ``ctx_stall_limit``, ``ctx_stall_past``, ``min_period_tnr``, ``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``, ``min_period_tnr_dense``, the 18 cases ``min_period_<width>x<height>_...``, ``model/test_model`` (each of them legal and at its shortest period)
      -
    * - Starts of frame that find every context held and end the frame in progress: a short one that cuts a short frame in the middle of its sixth line, with a poll that the cut frame has left before any later start of frame arrives (``cut_no_context``), and a long one that cuts a long frame in the middle of its seventh line while its short frame still arrives, whose later short lines are joined with the long exposure absent (``cut_no_context_long``), each followed by good frames. ``cut_no_context_mixed`` refuses one start of frame of a pair and discards the other because ``ENABLE`` is clear, in both orders, each after a short frame cut mid-line and with a poll that it has left. In ``cut_open_long_refused`` a long frame cut mid-line stays open behind two frames without a long exposure, so the long start of frame that ends it finds all three contexts held and is refused, and the short start of frame after it arrives while ``ENABLE`` is clear. A poll checks that the three frames leave before any start of frame is taken
      - ``cut_no_context``, ``cut_no_context_long``, ``cut_no_context_mixed``, ``cut_open_long_refused``
@@ -154,23 +154,23 @@ The testbenches of ``make test`` are built with the concurrent assertions of the
      - Module
      - States
    * - ``committed_only_at_commit``
-     - ``inu_csr_cfg``
-     - The newest context holds its settings in every cycle without a commit, also when a grant without ``APPLY`` makes another context the newest. The newest context stands for the committed set.
+     - ``inu_csr_sets_filter``, ``inu_csr_sets_input``, ``inu_csr_bus``
+     - The newest context holds its settings in every cycle without a commit, also when a grant without ``APPLY`` makes another context the newest. The newest context stands for the committed set. In ``inu_csr_bus`` the same holds for its register of the newest context's alloc fields.
    * - ``commit_takes_pending``
-     - ``inu_csr_cfg``
-     - A commit copies the pending set as it was before a write of the same cycle into the granted context, which becomes the newest.
+     - ``inu_csr_sets_filter``, ``inu_csr_sets_input``, ``inu_csr_bus``
+     - A commit copies the pending set as it was before a write of the same cycle into the granted context, which becomes the newest, and its alloc fields into the register of ``inu_csr_bus``.
    * - ``commit_at_start_of_frame``
-     - ``inu_csr``
+     - ``inu_csr_bus``
      - A commit happens only at a start of frame.
    * - ``apply_taken_at_start_of_frame``
-     - ``inu_csr``
+     - ``inu_csr_bus``
      - A start of frame with ``APPLY`` pending commits.
    * - ``ctx_only_at_grant``
-     - ``inu_csr``, per context
+     - ``inu_csr_sets_filter``, ``inu_csr_sets_input``, per context
      - A context holds in every cycle in which it is not granted.
-   * - ``ctx_stable_while_held``
+   * - ``grant_only_unheld``
      - ``inu_csr``, per context
-     - A context holds while its frame holds it.
+     - A grant never names a context that its frame still holds, so with ``ctx_only_at_grant`` a context holds while its frame holds it.
 
 Reset
 -----

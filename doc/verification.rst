@@ -59,7 +59,7 @@ A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the s
 
 A frame entry can also carry ``eof_stall`` (``cycles``, ``need_werr``), which writes an ``H`` line before the frame's last short line or before short line ``line``, and ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. Memory settings take ``bhold`` as [ID, 1 or 0]. An ``extra_lines`` fault of the short exposure with ``after_next_long`` set to n sends the lines past ``HEIGHT`` once the next frame has sent n long lines, instead of right after the frame's last line. An action that polls ``FRAME_STATUS`` (``poll``, ``status``, ``ctx_free``) fails after ``timeout`` cycles when that is given, and after 400,000 otherwise. A ``during`` action runs before the short line of the frame that its ``line`` names, so a statistics check there reads the bank of the frame before while this frame is still arriving. With ``apply_after_long`` set to n, the frame's settings and ``APPLY`` are written after long line n of the frame before, which must come ahead of that frame's short start of frame. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
-``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. The bypass after ``ENABLE`` is set follows from the order of the starts of frame and the ``ENABLE`` writes, so the model needs no timing for it. An ``after`` or ``during`` action of kind ``poll`` waits until ``FRAME_STATUS`` counts the frames that the model has sent by then. One of kind ``join_end`` tells the model that the join has finished the short exposure of a frame there (the frame of index ``frame``, by default its own), which decides the long lines that a short frame ended early still writes to the ring, and then polls the same way, so that no later long line arrives before that frame has left. The generator fails on a join end that comes before that short frame has ended, which for a frame whose rest was dropped is at the next short start of frame. In the first run of an overflow case both kinds of poll are a single read, because the model does not know the drops yet. On copies of the model with a wrong rule, ``cut_long_lead`` failed at the first long line written after the join end when those lines still went to the ring, ``enable_clear_cut_long`` failed at its poll when a long start of frame that arrives while ``ENABLE`` is clear left the cut frame open, and ``enable_clear_unpaired`` failed at the first reference byte when such a start of frame did not release the unpaired long frame. ``overflow_early_end`` failed at the first long line after the drop (ring line 52) when the dropped beat ended the short frame and released its long frame, and also when the frame waited for the next short start of frame but its later long lines were not written. It failed at its poll after frame 1 when the dropped beat ended the frame and only its long frame was waited for. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. One of kind ``ctx_free`` waits for the frame count in the same way (a single read in the first run of an overflow case), then ``wait`` cycles more (2,000 by default) for the last reference write responses, and reads ``STATUS.CTX_BUSY`` at 0. The generator fails if the model still has a frame there that holds a context, because the model cannot tell which context that is.
+``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. The bypass after ``ENABLE`` is set follows from the order of the starts of frame and the ``ENABLE`` writes, so the model needs no timing for it. An ``after`` or ``during`` action of kind ``poll`` waits until ``FRAME_STATUS`` counts the frames that the model has sent by then. One of kind ``join_end`` tells the model that the join has finished the short exposure of a frame there (the frame of index ``frame``, by default its own), which decides the long lines that a short frame ended early still writes to the ring, and then polls the same way, so that no later long line arrives before that frame has left. The generator fails on a join end that comes before that short frame has ended, which for a frame whose rest was dropped is at the next short start of frame. In the first run of an overflow case both kinds of poll are a single read, because the model does not know the drops yet. On copies of the model with a wrong rule, ``cut_long_lead`` failed at the first long line written after the join end when those lines still went to the ring, ``enable_clear_cut_long`` failed at its poll when a long start of frame that arrives while ``ENABLE`` is clear left the cut frame open, and ``enable_clear_unpaired`` failed at the first reference byte when such a start of frame did not release the unpaired long frame. ``overflow_early_end`` failed at the first long line after the drop (ring line 52) when the dropped beat ended the short frame and released its long frame, and also when the frame waited for the next short start of frame but its later long lines were not written. It failed at its poll after frame 1 when the dropped beat ended the frame and only its long frame was waited for. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. One of kind ``read`` waits for the frame count in the same way and reads the shadowed register at ``addr``, which must return the model's pending set. One of kind ``ctx_free`` waits for the frame count in the same way (a single read in the first run of an overflow case), then ``wait`` cycles more (2,000 by default) for the last reference write responses, and reads ``STATUS.CTX_BUSY`` at 0. The generator fails if the model still has a frame there that holds a context, because the model cannot tell which context that is. A frame whose ``width`` is above ``MAX_WIDTH`` is programmed with that value and sent with lines of ``MAX_WIDTH`` pixels, because the model stores ``MAX_WIDTH`` for it as the interface note states.
 
 The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
 
@@ -105,6 +105,120 @@ Context budget cases
 The context budget of the interface note (Configuration and shadowing) is an upper bound. In ``ctx_stall_limit`` (64 x 8 frames, stagger 3, 150-cycle lines, 1,300-cycle period) the stated stall limit is 450 cycles, while a frame was held about 2,630 cycles without a stall and 2,700 with it in runs of the case, against the 3,900 that three periods give. No make target reports the hold.
 
 ``ctx_stall_past`` stalls the output for 2,600 cycles. That is long enough for the loss of a frame to follow from the interface rules alone, because the end of frame cannot leave before the ring read of the frame's last long line. The stall is longer than the 512 cycles of the Input stream section, which the short FIFO takes at 64-pixel lines without overflow. The model follows the lost frame only because the case names it (``no_context``). Stalls between the two cases may or may not lose a frame, depending on latency, and no case runs them.
+
+Frame period cases
+------------------
+
+``dv/model/period.py`` computes the rules of the interface note from a frame's geometry and line timing, without the model. A point is legal when ``WIDTH``, ``HEIGHT`` and ``STAGGER`` are in range with ``STAGGER`` + 2 below ``HEIGHT``, a line pair of ``WIDTH`` beats fits its L cycles at one beat a cycle, and long starts of frame are at least 1,300 cycles and ``HEIGHT`` line pairs apart. The budget of Configuration and shadowing must then hold with R = 450 and T = 0, so the shortest period is the largest of 1,300, H·L and ceil(((S + 2)·L + 1,400) / 2). The script also gives the memory load that the DRAM layout fixes for any design: each line pair moves 16 beats for every ring burst written and read and, with the temporal filter on, every reference burst written and read at ``DX``, against one beat a cycle shared by reads and writes. A point whose load over its period is above the memory's share, or whose reads need more than 16 bursts in flight at its latency, cannot be met by any design. Given a case of line timing it checks the case's own point, and with ``--input`` the ``in.txt`` of a run, from which it measures the period and checks the pairing window and the lead of the long exposure beat by beat. ``--search`` prints the shortest period of a grid of points.
+
+The cases named ``min_period_<width>x<height>_s<stagger>_l<line pair>`` run 16 frames at the shortest period of their point, with the temporal filter on unless the name says ``notnr``, reads after 450 cycles, write responses after 20, the memory at 75% and the output always ready. ``model/test_model`` checks that every one of them is legal and at its shortest period. We ran ``period.py --input`` on the ``in.txt`` of each run, and the measured period equalled the computed one with no rule broken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frame, stagger, line pair, filters
+     - Period (set by)
+     - Memory load (%)
+     - Result
+   * - ``min_period_64x8_s0_l64``
+     - 64 x 8, 0, 64
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_64x8_s5_l64_snr``
+     - 64 x 8, 5, 64, SNR
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_64x11_s2_l64_snr``
+     - 64 x 11, 2, 64, SNR
+     - 1,300 (minimum)
+     - 54.2
+     - pass
+   * - ``min_period_64x13_s10_l100``
+     - 64 x 13, 10, 100
+     - 1,300 (all three)
+     - 64.0
+     - fails, frame 11
+   * - ``min_period_64x13_s10_l100_snr``
+     - 64 x 13, 10, 100, SNR
+     - 1,300 (all three)
+     - 64.0
+     - fails, frame 11
+   * - ``min_period_64x15_s12_l86``
+     - 64 x 15, 12, 86
+     - 1,302 (budget)
+     - 73.7
+     - fails, frame 6
+   * - ``min_period_64x15_s12_l86_snr``
+     - 64 x 15, 12, 86, SNR
+     - 1,302 (budget)
+     - 73.7
+     - fails, frame 6
+   * - ``min_period_64x8_s2_l150_snr``
+     - 64 x 8, 2, 150, SNR
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_76x16_s0_l86_snr``
+     - 76 x 16, 0, 86, SNR
+     - 1,376 (lines)
+     - 74.4
+     - fails, frame 10
+   * - ``min_period_96x16_s0_l96``
+     - 96 x 16, 0, 96
+     - 1,536 (lines)
+     - 66.7
+     - pass
+   * - ``min_period_128x8_s0_l128_snr``
+     - 128 x 8, 0, 128, SNR
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_128x11_s8_l128``
+     - 128 x 11, 8, 128
+     - 1,408 (lines)
+     - 50.0
+     - pass
+   * - ``min_period_148x8_s0_l150_snr``
+     - 148 x 8, 0, 150, SNR
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_192x10_s2_l192_snr``
+     - 192 x 10, 2, 192, SNR
+     - 1,920 (lines)
+     - 66.7
+     - pass
+   * - ``min_period_256x8_s5_l256_snr``
+     - 256 x 8, 5, 256, SNR
+     - 2,048 (lines)
+     - 50.0
+     - pass
+   * - ``min_period_256x16_s13_l256``
+     - 256 x 16, 13, 256
+     - 4,096 (lines)
+     - 50.0
+     - pass
+   * - ``min_period_notnr_64x16_s13_l64``
+     - 64 x 16, 13, 64, TNR off
+     - 1,300 (minimum)
+     - 39.4
+     - pass
+   * - ``min_period_notnr_64x16_s13_l82_snr``
+     - 64 x 16, 13, 82, TNR off, SNR
+     - 1,315 (budget)
+     - 38.9
+     - pass
+
+The load is over the period, and the failures are in the known-issues list. In each failing case a long start of frame of the frame named finds every context held, and none that we checked counted an overflow. Copies of the failing cases run outside the suite with the memory at 100% passed for ``min_period_64x13_s10_l100``, its ``_snr`` copy and ``min_period_76x16_s0_l86_snr``. The two at 86-cycle lines of 64 pixels still failed, the first at frame 14, like ``min_period_tnr_dense``.
+
+For heights 8 to 16 the context budget sets the period only on lines shorter than 100 cycles, where (S + 2)·L passes 1,200 while H·L stays below the budget. We left out the points that the note allows but no design can meet, and the points outside the note:
+
+- With the temporal filter on, frames of 16 lines of 64 to 84 pixels on line pairs of fewer than 86 cycles need 75.3% to 78.8% of the memory's peak over their period, which is above the 75% of the memory model. The budget-limited point 64 x 16, stagger 13, 82 cycles (1,315-cycle period) is one of them, at 77.9%, so it runs only with the temporal filter off (``min_period_notnr_64x16_s13_l82_snr``).
+- A ``WIDTH`` of 32 is below the register map's range of 64 to ``MAX_WIDTH``.
+- No point of widths 64 to 256 and heights 8 to 16 needs more than 16 read bursts in flight at 450 cycles.
 
 Target measurements
 -------------------
