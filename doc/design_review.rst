@@ -168,7 +168,7 @@ We reviewed the settings distribution (architecture note, Settings distribution)
      - ``snr_weights_sparse``: 64x8 frames with 20,000 idle cycles before each, both filters on, ``SNR_SW`` and ``SNR_RW`` changed by ``APPLY`` on every frame and the compander on one. The seventh frame is cut by a reset with read bursts outstanding, and three frames follow, the first with weights new to the case and one with the register defaults, compared exactly.
    * - U4. Stages that work on the previous frame long after the next one has arrived, where a drain costs a memory round trip. The ring reader decides f's last line and moves to f+1, but its request register issues that line's bursts only when the read FIFO has room, hundreds of cycles later at 1 µs. With ``WIDTH`` 256 in f (2 bursts a line at 12 bits) and 64 in f+1 (1 burst), a burst count read from the struct at issue time gives f's last line one burst, and the join waits for beats that never come. In ``inu_tnr`` the write client asks for a reference burst up to 4 bursts behind the pixels, and the address uses f's ``REF_BASE`` and row pitch. With ``WIDTH`` 256 in f and 128 in f+1, row 7 of f is written at base + 256 · 7 instead of base + 512 · 7, over the second burst of row 3. f's write responses, which mark failed rows of its buffer, also arrive after f+1 has started.
      - high
-     - Neither stage reads the struct after the switch. The ring reader works on one line at a time and issues every burst of a line before it decides the next, so it reads the next frame's geometry (once, into registers) only after the last burst of the previous frame. The reference writer of ``inu_tnr`` latches its burst address and buffer at the frame's first code, and ``inu_tnr`` moves its select only once its blend pipeline and reference reader have drained. Since the reads ahead (last section) the reference reader keeps the settings that it took at its start, and the select waits for the blend pipeline alone.
+     - Neither stage reads the struct after the switch. The ring reader works on one line at a time and issues every burst of a line before it decides the next, so it reads the next frame's geometry (once, into registers) only after the last burst of the previous frame. The reference writer of ``inu_tnr`` latches its burst address and buffer at the frame's first code, and ``inu_tnr`` moves its select only once its blend pipeline and reference reader have drained.
      - ``width_change_ring`` (reader, 256 to 128 and back at stagger 64). ``ref_settings_b2b``: eight back-to-back frames of 256x8 and 128x8 in turn with the temporal filter on, both ``REF_BASE_A`` and ``REF_BASE_B`` changed on each, read latency and write responses at 1 µs, then four 128x8 frames that move the base of the buffer they write and keep the one they read, so that they filter. The DRAM layout checker checks every reference write and read, and the output is compared exactly. ``tnr_settings_b2b`` brings frames with another compander to ``inu_tnr`` while the last pixels of the frame before are still in its blend pipeline.
    * - U5. ``inu_stat`` is a tap without a ready, so it cannot hold the first beat as the reviewed draft asked. Its select shows f+1 two cycles after the beat appears at the merge output, which is in time only because ``inu_tnr`` holds the same beat for its own select. The tap's pipeline also applies f's last updates for up to six cycles after f's end of frame, while the struct already shows f+1 (stats with ``HIST_OFFSET``, ``ZONE_W`` and ``GREEN_ODD`` changed on back-to-back frames).
      - medium
@@ -298,57 +298,10 @@ The miter stays out of the project, because it needs a second copy of the unit f
 
 ``syn/port_paths.tcl``, run on ``inu_csr`` and its three partitions alone, finds the six paths of the unit in ``inu_csr_bus`` and none in the context partitions, with the port bits that the architecture note lists (193 and 2,082, 870 and 973, 1,107 and 1,098). In the elaborated ``inu_csr_bus``, ``APPLY`` and the pending fields are wired straight from flip-flops, and the allocation index and its ok are 6 and 4 cells behind the hold flip-flops with no input in their cone.
 
-Cases worked for the reads ahead
---------------------------------
-
-The temporal filter now starts the next frame's reference reads while the frame before still runs, and drops them if the frame bypasses after all (architecture note, Settings distribution and Reference buffers, interface note, DRAM layout). Before the change, 64 x 15 frames at stagger 11 with 86-cycle line pairs, long starts of frame 1,300 cycles apart and reads after 450 cycles came to the filter every 1,380 to 1,400 cycles, each frame's first beat waiting about 465 cycles for its reads, until frame 15 found no free context. With it they come every 1,300 cycles, and the first beat is taken 5 cycles after it arrives in all but one frame (33 cycles). The cases below were worked through the notes and the RTL while the change was designed, and were run in simulation where the last column says so. They are not an independent review.
-
 .. list-table::
    :header-rows: 1
    :widths: 30 8 32 30
 
-<<<<<<< HEAD
-   * - Case
-     - Severity
-     - Outcome or fix
-     - Covered by
-   * - X1. The frame before turns bad after the next frame's reads have started. Minimum-period timing as above, reference row 12 of frame 3 answered with ``SLVERR`` about 180 cycles after frame 4 started reading ahead and 315 cycles before frame 4 reaches the filter. Frame 4 must bypass, so the reads must not be used, and the bypass must not depend on them.
-     - high
-     - The bypass is decided when the frame arrives, as before, and a frame that read ahead drops its reads at that decision unless it is filtered and reads the same buffer. The interface note (DRAM layout) now states what such a frame may have read.
-     - ``tnr_look_dropped`` (passes, cover ``cover_look_dropped``). ``tnr_look_dropped_first`` runs it on the first filtered frame and fails in the DRAM layout checker, because the model lists no rows for a bypassed frame (known issues).
-   * - X2. The next frame from the order of grants. A long frame at stagger 4 is granted and has 2 lines when a short start of frame finds no partner for it and takes a new context, and that short frame reaches the filter first. A long frame released without a partner is granted and never reaches the filter. Reads ahead for the frame of the oldest grant would be dropped in the first case and never used in the second, and could lie in a buffer that no frame reads.
-     - medium
-     - The next frame is taken from the short starts of frame (``FEV_SHT_PAIR`` and ``FEV_SHT_ABSENT``), which give the order at the filter, in a queue of three contexts.
-     - Assertion ``arrival_in_order`` of ``inu_tnr_ctrl`` in every top-level case. ``tnr_first_after_enable_missing`` has a long frame released without a partner. No case was checked for the first order.
-   * - X3. The next frame's settings while the frame before is in the blend pipeline. The select names one context, and the blend table is read at the port. ``tnr_settings_b2b`` changes ``BLEND_LUT``, ``NR_CKNEE`` and the scales on every frame, so a stage of frame f that reads the port while the struct shows f+1 blends with the wrong table.
-     - high
-     - The select names the next frame for one cycle, in which the whole blend pipeline stands still and the registers behind the port hold (architecture note, Settings distribution). A second copy of the blend table would cost 144 flip-flops.
-     - ``tnr_settings_b2b``, ``ref_settings_b2b``, the minimum-period cases (a look-ahead in every running frame) and assertion ``peek_outside_setup``.
-   * - X4. Reads ahead against the writes of the frame before. The next frame reads the buffer that the running frame is still writing, at ``DY`` = +64 on 64 x 16 frames, so its row 0 is the running frame's last row.
-     - high
-     - The reads ahead keep the rule of review case R1, gated by the count of the buffer's writing frame, which is the running frame.
-     - ``tnr_offsets``, the minimum-period cases, assertion ``read_after_write_response``, the memory model's check, and ``tnr_ref.m`` (test fault 3).
-   * - X5. The frame before ends with fewer lines than ``HEIGHT`` while the next frame's words wait behind its own. The reader's FIFO then holds rows of the cut frame ahead of the next frame's rows, and a data side that moved on at the frame end would give the next frame the cut frame's rows.
-     - high
-     - The reader counts the words that each frame requested and hands the data side over only when the frame that ends has left nothing behind. Otherwise it drops both frames' reads. The frame that ended short is bad, so the next frame bypasses anyway.
-     - ``tnr_ref.m`` (cut frame with reads ahead). Not reached in simulation, because the class of the cut reaches the filter before the next frame reads ahead (known issues).
-   * - X6. The next frame would bypass for a reason already known: another ``WIDTH`` or base (``ref_settings_b2b`` changes both on every frame), a known write error of the buffer, a bad frame before it, ``TNR_EN`` clear or a rise of ``ENABLE``. Reads ahead would only be dropped.
-     - low
-     - The frame control checks these before it starts the reads ahead, with the same records that the decision uses.
-     - ``ref_settings_b2b``, ``ref_werr``, ``tnr_bypass``, ``tnr_first_after_enable_missing``.
-   * - X7. A look-ahead that meets the next frame's arrival, the end of the running frame or the reader's stop. The frame arrives, or the running frame ends, between the cycle that names it and the cycle that would start the reads.
-     - medium
-     - The reads start only if the frame is still the head of the queue and the reader is free in that cycle, and a frame that arrives waits in ``F_IDLE`` or ``F_WAIT`` for the look-ahead to end. Otherwise the frame starts its reads after its decision, as before.
-     - Assertions ``start_when_free`` and ``start_apart_from_stop`` of ``inu_tnr_rd`` and ``select_names_frame`` of ``inu_tnr_ctrl``. No case was checked for these cycles.
-   * - X8. The frame before waits at the join for long lines that never come. In ``cut_open_long_refused`` frame 1 loses its long exposure after 5 lines, so the join holds it until the next long start of frame closes that long frame about 6,600 cycles later and records ``GEOM_L``. Frame 2, a short frame without a long exposure, is queued meanwhile. Reading ahead 15 cycles after its short start of frame, it read five rows of the buffer that frame 1 wrote, bypassed when frame 1 turned bad, and no frame of the case reads those rows, so the DRAM layout checker failed the case.
-     - medium
-     - The frame control reads ahead only once the frame before has all the long lines that it will get (its long frame closed or released, or none), and 15 cycles after the last long frame's end as well as after the head's short start of frame. The frame events carry both.
-     - ``cut_open_long_refused``, which failed on the first version of the change and passes now.
-   * - X9. Storage. The change keeps a second frame's settings in the reader and the word counts of two frames, a queue of three contexts and the look-ahead state.
-     - none
-     - 133 flip-flops in ``inu_tnr_ctrl`` and no RAM (architecture note, Reference buffers). The read FIFO stays at eight bursts, which the two frames share.
-     - Counted from the RTL. ``make synth`` has not been run on it.
-=======
    * - Failing case
      - Severity
      - Fix
@@ -397,4 +350,53 @@ The temporal filter now starts the next frame's reference reads while the frame 
      - low
      - State the crossing on its own in the known issues, with the fanout on the receiving side. Before a release, check the arrival at the output pins of ``inu_csr_bus`` from its layout against the input delay that the context partitions assume.
      - Open. No run covers it until the partitions of ``inu_csr`` are laid out.
->>>>>>> main
+
+Cases worked for the reads ahead
+--------------------------------
+
+The temporal filter now starts the next frame's reference reads while the frame before still runs, and drops them if the frame bypasses after all (architecture note, Settings distribution and Reference buffers, interface note, DRAM layout). Before the change, 64 x 15 frames at stagger 11 with 86-cycle line pairs, long starts of frame 1,300 cycles apart and reads after 450 cycles came to the filter every 1,380 to 1,400 cycles, each frame's first beat waiting about 465 cycles for its reads, until frame 15 found no free context. With it they come every 1,300 cycles, and the first beat is taken 5 cycles after it arrives in all but one frame (33 cycles). The cases below were worked through the notes and the RTL while the change was designed, and were run in simulation where the last column says so. They are not an independent review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Outcome or fix
+     - Covered by
+   * - X1. The frame before turns bad after the next frame's reads have started. Minimum-period timing as above, reference row 12 of frame 3 answered with ``SLVERR`` about 180 cycles after frame 4 started reading ahead and 315 cycles before frame 4 reaches the filter. Frame 4 must bypass, so the reads must not be used, and the bypass must not depend on them.
+     - high
+     - The bypass is decided when the frame arrives, as before, and a frame that read ahead drops its reads at that decision unless it is filtered and reads the same buffer. The interface note (DRAM layout) now states what such a frame may have read.
+     - ``tnr_look_dropped`` (passes, cover ``cover_look_dropped``). ``tnr_look_dropped_first`` runs it on the first filtered frame and fails in the DRAM layout checker, because the model lists no rows for a bypassed frame (known issues).
+   * - X2. The next frame from the order of grants. A long frame at stagger 4 is granted and has 2 lines when a short start of frame finds no partner for it and takes a new context, and that short frame reaches the filter first. A long frame released without a partner is granted and never reaches the filter. Reads ahead for the frame of the oldest grant would be dropped in the first case and never used in the second, and could lie in a buffer that no frame reads.
+     - medium
+     - The next frame is taken from the short starts of frame (``FEV_SHT_PAIR`` and ``FEV_SHT_ABSENT``), which give the order at the filter, in a queue of three contexts.
+     - Assertion ``arrival_in_order`` of ``inu_tnr_ctrl`` in every top-level case. ``tnr_first_after_enable_missing`` has a long frame released without a partner. No case was checked for the first order.
+   * - X3. The next frame's settings while the frame before is in the blend pipeline. The select names one context, and the blend table is read at the port. ``tnr_settings_b2b`` changes ``BLEND_LUT``, ``NR_CKNEE`` and the scales on every frame, so a stage of frame f that reads the port while the struct shows f+1 blends with the wrong table.
+     - high
+     - The select names the next frame for one cycle, in which the whole blend pipeline stands still and the registers behind the port hold (architecture note, Settings distribution). A second copy of the blend table would cost 144 flip-flops.
+     - ``tnr_settings_b2b``, ``ref_settings_b2b``, the minimum-period cases (a look-ahead in every running frame) and assertion ``peek_outside_setup``.
+   * - X4. Reads ahead against the writes of the frame before. The next frame reads the buffer that the running frame is still writing, at ``DY`` = +64 on 64 x 16 frames, so its row 0 is the running frame's last row.
+     - high
+     - The reads ahead keep the rule of review case R1, gated by the count of the buffer's writing frame, which is the running frame.
+     - ``tnr_offsets``, the minimum-period cases, assertion ``read_after_write_response``, the memory model's check, and ``tnr_ref.m`` (test fault 3).
+   * - X5. The frame before ends with fewer lines than ``HEIGHT`` while the next frame's words wait behind its own. The reader's FIFO then holds rows of the cut frame ahead of the next frame's rows, and a data side that moved on at the frame end would give the next frame the cut frame's rows.
+     - high
+     - The reader counts the words that each frame requested and hands the data side over only when the frame that ends has left nothing behind. Otherwise it drops both frames' reads. The frame that ended short is bad, so the next frame bypasses anyway.
+     - ``tnr_ref.m`` (cut frame with reads ahead). Not reached in simulation, because the class of the cut reaches the filter before the next frame reads ahead (known issues).
+   * - X6. The next frame would bypass for a reason already known: another ``WIDTH`` or base (``ref_settings_b2b`` changes both on every frame), a known write error of the buffer, a bad frame before it, ``TNR_EN`` clear or a rise of ``ENABLE``. Reads ahead would only be dropped.
+     - low
+     - The frame control checks these before it starts the reads ahead, with the same records that the decision uses.
+     - ``ref_settings_b2b``, ``ref_werr``, ``tnr_bypass``, ``tnr_first_after_enable_missing``.
+   * - X7. A look-ahead that meets the next frame's arrival, the end of the running frame or the reader's stop. The frame arrives, or the running frame ends, between the cycle that names it and the cycle that would start the reads.
+     - medium
+     - The reads start only if the frame is still the head of the queue and the reader is free in that cycle, and a frame that arrives waits in ``F_IDLE`` or ``F_WAIT`` for the look-ahead to end. Otherwise the frame starts its reads after its decision, as before.
+     - Assertions ``start_when_free`` and ``start_apart_from_stop`` of ``inu_tnr_rd`` and ``select_names_frame`` of ``inu_tnr_ctrl``. No case was checked for these cycles.
+   * - X8. The frame before waits at the join for long lines that never come. In ``cut_open_long_refused`` frame 1 loses its long exposure after 5 lines, so the join holds it until the next long start of frame closes that long frame about 6,600 cycles later and records ``GEOM_L``. Frame 2, a short frame without a long exposure, is queued meanwhile. Reading ahead 15 cycles after its short start of frame, it read five rows of the buffer that frame 1 wrote, bypassed when frame 1 turned bad, and no frame of the case reads those rows, so the DRAM layout checker failed the case.
+     - medium
+     - The frame control reads ahead only once the frame before has all the long lines that it will get (its long frame closed or released, or none), and 15 cycles after the last long frame's end as well as after the head's short start of frame. The frame events carry both.
+     - ``cut_open_long_refused``, which failed on the first version of the change and passes now.
+   * - X9. Storage. The change keeps a second frame's settings in the reader and the word counts of two frames, a queue of three contexts and the look-ahead state.
+     - none
+     - 133 flip-flops in ``inu_tnr_ctrl`` and no RAM (architecture note, Reference buffers). The read FIFO stays at eight bursts, which the two frames share.
+     - Counted from the RTL. ``make synth`` has not been run on it.
