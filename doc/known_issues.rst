@@ -10,7 +10,7 @@ Targets
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 - ``.ci/run`` took 1,657 s on two cores while three layouts and ``make gls`` loaded the other cores. That is inside the aim of half an hour for the six targets, but ``make lint``, ``make elab`` and ``make test`` took 844 s together against their own aim of ten minutes, with 793 s in ``make test``. ``make mutants`` took 739 s. It has not been timed on an idle machine.
 
-- Five of the cases at the shortest legal frame period with the memory at 75% fail and are listed in ``dv/tests/known_issues.txt`` (verification note, Frame period cases). Each frame leaves the output later after its long start of frame than the frame before, until a start of frame finds all three contexts held. In ``min_period_64x13_s10_l100`` and its ``_snr`` copy the frames need only 64% of the memory's peak, the hold grows from 2,386 cycles in frame 0 to 3,871 in frame 9, and the long start of frame of frame 11 (cycle 14,445) is the first one refused. ``ERR_CNT`` then counts 4 ``MISSING`` and no ``OVERFLOW``. ``min_period_76x16_s0_l86_snr`` (74.4% of the peak) loses frame 10 at both of its starts of frame (cycles 13,905 and 13,943), and a copy of the case that tells the model so matches every other frame, DRAM byte and counter. These three pass with the memory at 100%. In ``min_period_64x15_s12_l86`` and its ``_snr`` copy, at the 1,302-cycle period that the budget sets, the long start of frame of frame 6 (cycle 7,957) is the first one refused. ``ERR_CNT`` counts 8 ``MISSING`` and no ``OVERFLOW`` in the first, and both still fail with the memory at 100%, the first at frame 14 like ``min_period_tnr_dense``. The cause has not been found.
+- ``min_period_64x15_s12_l86`` and its ``_snr`` copy fail and are listed in ``dv/tests/known_issues.txt`` (verification note, Frame period cases). At the 1,302-cycle period that the context budget sets, their frames need 73.7% of the memory's peak, and the case gives the memory 75%. The memory's queues then grow until a frame falls behind and a ring line of its long exposure is lost (``ring line 157`` and ``ring line 145`` in the DRAM checker). Both pass with the memory at 100%, as do the three other cases at the shortest period that failed before the temporal filter read ahead. The requirements set the 75% figure at 4K60 line timing, where these frames do not apply, so this is a margin of the memory and not a hang, but the interface note allows the timing.
 Layout and gate-level check
 ---------------------------
 
