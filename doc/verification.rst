@@ -140,22 +140,22 @@ The cases named ``min_period_<width>x<height>_s<stagger>_l<line pair>`` run 16 f
      - 64 x 13, 10, 100
      - 1,300 (all three)
      - 64.0
-     - fails, frame 11
+     - pass
    * - ``min_period_64x13_s10_l100_snr``
      - 64 x 13, 10, 100, SNR
      - 1,300 (all three)
      - 64.0
-     - fails, frame 11
+     - pass
    * - ``min_period_64x15_s12_l86``
      - 64 x 15, 12, 86
      - 1,302 (budget)
      - 73.7
-     - fails, frame 6
+     - fails, a ring line lost
    * - ``min_period_64x15_s12_l86_snr``
      - 64 x 15, 12, 86, SNR
      - 1,302 (budget)
      - 73.7
-     - fails, frame 6
+     - fails, a ring line lost
    * - ``min_period_64x8_s2_l150_snr``
      - 64 x 8, 2, 150, SNR
      - 1,300 (minimum)
@@ -165,7 +165,7 @@ The cases named ``min_period_<width>x<height>_s<stagger>_l<line pair>`` run 16 f
      - 76 x 16, 0, 86, SNR
      - 1,376 (lines)
      - 74.4
-     - fails, frame 10
+     - pass
    * - ``min_period_96x16_s0_l96``
      - 96 x 16, 0, 96
      - 1,536 (lines)
@@ -212,7 +212,7 @@ The cases named ``min_period_<width>x<height>_s<stagger>_l<line pair>`` run 16 f
      - 38.9
      - pass
 
-The load is over the period, and the failures are in the known-issues list. In each failing case a long start of frame of the frame named finds every context held, and none that we checked counted an overflow. Copies of the failing cases run outside the suite with the memory at 100% passed for ``min_period_64x13_s10_l100``, its ``_snr`` copy and ``min_period_76x16_s0_l86_snr``. The two at 86-cycle lines of 64 pixels still failed, the first at frame 14, like ``min_period_tnr_dense``.
+The load is over the period, and the failures are in the known-issues list. Before the temporal filter read the next frame's reference ahead, five of these cases fell behind until a long start of frame found every context held. Now only the two at 86-cycle lines of 64 pixels fail, at 73.7% of the memory's peak against the 75% of the memory model, where a ring line of a later frame is lost. Copies of them run outside the suite with the memory at 100% pass.
 
 For heights 8 to 16 the context budget sets the period only on lines shorter than 100 cycles, where (S + 2)·L passes 1,200 while H·L stays below the budget. We left out the points that the note allows but no design can meet, and the points outside the note:
 
