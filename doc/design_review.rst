@@ -367,7 +367,7 @@ The temporal filter now starts the next frame's reference reads while the frame 
    * - X1. The frame before turns bad after the next frame's reads have started. Minimum-period timing as above, reference row 12 of frame 3 answered with ``SLVERR`` about 180 cycles after frame 4 started reading ahead and 315 cycles before frame 4 reaches the filter. Frame 4 must bypass, so the reads must not be used, and the bypass must not depend on them.
      - high
      - The bypass is decided when the frame arrives, as before, and a frame that read ahead drops its reads at that decision unless it is filtered and reads the same buffer. The interface note (DRAM layout) now states what such a frame may have read.
-     - ``tnr_look_dropped`` (passes, cover ``cover_look_dropped``). ``tnr_look_dropped_first`` runs it on the first filtered frame and fails in the DRAM layout checker, because the model lists no rows for a bypassed frame (known issues).
+     - ``tnr_look_dropped`` (passes, cover ``cover_look_dropped``) and ``tnr_look_dropped_first``, which runs it on the first filtered frame (passes, the model lists the reads ahead that the frame may drop).
    * - X2. The next frame from the order of grants. A long frame at stagger 4 is granted and has 2 lines when a short start of frame finds no partner for it and takes a new context, and that short frame reaches the filter first. A long frame released without a partner is granted and never reaches the filter. Reads ahead for the frame of the oldest grant would be dropped in the first case and never used in the second, and could lie in a buffer that no frame reads.
      - medium
      - The next frame is taken from the short starts of frame (``FEV_SHT_PAIR`` and ``FEV_SHT_ABSENT``), which give the order at the filter, in a queue of three contexts.

@@ -8,6 +8,7 @@ SHORT = 1
 BURST_BITS = 2048
 REF_BITS = 12
 LATE = "late"
+AHEAD_BURSTS = 8  # reads that a frame may issue ahead of its bypass
 
 
 class ModelError(Exception):
@@ -638,6 +639,12 @@ class Model:
         faults = self.mem_faults.get(sf.tag, [])
         if bypass:
             y = merged
+            # A frame that bypasses only because the frame before turned bad, which covers a failed
+            # write of the read buffer, may have read ahead before that was known
+            if rbuf.written and not sf.fresh and rbuf.width == width and rbuf.height == height \
+                    and rbuf.base == cfg["ref_base"][rb]:
+                self.dram.append(("ref_ahead", rbuf.base, width, height,
+                                  ahead_reads(width, height, cfg["DXs"], cfg["DYs"])))
         else:
             codes, ys, xs = px.ref_gather(rbuf.codes, width, height, cfg["DXs"], cfg["DYs"])
             self.dram.append(("ref_read", rbuf.base, width, height, ys, ys[:rows],
@@ -686,6 +693,19 @@ def ref_read_bursts(width, dx):
     lo = xs * REF_BITS // BURST_BITS
     hi = (xs * REF_BITS + REF_BITS - 1) // BURST_BITS
     return sorted(set(lo.tolist()) | set(hi.tolist()))
+
+
+def ahead_reads(width, height, dx, dy):
+    """The first bursts that a filtered frame reads, as (output line, row, burst) in read order."""
+    bursts = ref_read_bursts(width, dx)
+    reads = []
+    for y in range(height):
+        row = int(px.cl(y + dy, height))
+        for b in bursts:
+            if len(reads) == AHEAD_BURSTS:
+                return reads
+            reads.append((y, row, b))
+    return reads
 
 
 def ring_bursts(width, in_bits):

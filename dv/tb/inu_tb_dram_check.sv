@@ -69,12 +69,26 @@ module inu_tb_dram_check
     bit seen[int unsigned];  // row * pitch + burst
   endclass
 
+  // Reads that a frame may have issued ahead and dropped when it bypassed. They are allowed, never
+  // required, and must follow the output lines of a filtered frame in order.
+  class ref_ahead_c;
+    u64_t base;
+    int unsigned width;
+    int unsigned height;
+    int unsigned pitch;
+    int unsigned gen;
+    int unsigned line[$];
+    int unsigned burst_index[$];  // row * pitch + burst
+    bit taken[$];
+  endclass
+
   // The file is loaded by the sequencer at time 0, so nothing here is set by an initial block.
   bit content = 1'b0;
   u64_t ring_base = 0;
   ring_line_c ring_q[$];
   ref_write_c refw_q[$];
   ref_read_c refr_q[$];
+  ref_ahead_c ahead_q[$];
   int unsigned gen = 0;  // resets seen so far
   bit loaded = 1'b0;
 
@@ -186,6 +200,24 @@ module inu_tb_dram_check
         if (!read_set(fd, f.needed_row)) return bad_file(path, tag);
         if (!read_set(fd, f.needed_burst)) return bad_file(path, tag);
         refr_q.push_back(f);
+      end else if (tag == "ref_ahead") begin
+        ref_ahead_c  a;
+        int unsigned n;
+        a = new;
+        a.gen = file_gen;
+        if ($fscanf(fd, "%h %d %d %d", a.base, a.width, a.height, n) != 4)
+          return bad_file(path, tag);
+        a.pitch = ceil_div(a.width * RefBits, BurstBits);
+        for (int unsigned k = 0; k < n; k++) begin
+          int unsigned line;
+          int unsigned row;
+          int unsigned burst;
+          if ($fscanf(fd, "%d %d %d", line, row, burst) != 3) return bad_file(path, tag);
+          a.line.push_back(line);
+          a.burst_index.push_back(row * a.pitch + burst);
+          a.taken.push_back(1'b0);
+        end
+        ahead_q.push_back(a);
       end else begin
         return bad_file(path, tag);
       end
@@ -467,6 +499,34 @@ module inu_tb_dram_check
                             ));
   endfunction
 
+  // A read ahead is taken by the first entry whose oldest open output line has it among its
+  // bursts, so a later line cannot be read before an earlier one is complete.
+  function automatic bit ref_ahead_take(input u64_t addr);
+    foreach (ahead_q[i]) begin
+      ref_ahead_c  a;
+      int unsigned row;
+      int unsigned burst;
+      int          first;
+      a = ahead_q[i];
+      if (a.gen != gen || !in_buffer(addr, a.base, a.pitch, a.height, row, burst)) continue;
+      first = -1;
+      foreach (a.taken[k]) begin
+        if (!a.taken[k]) begin
+          first = k;
+          break;
+        end
+      end
+      if (first < 0) continue;
+      for (int k = first; k < a.taken.size() && a.line[k] == a.line[first]; k++) begin
+        if (!a.taken[k] && a.burst_index[k] == row * a.pitch + burst) begin
+          a.taken[k] = 1'b1;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void ref_read(input u64_t addr);
     int unsigned row;
     int unsigned burst;
@@ -498,6 +558,7 @@ module inu_tb_dram_check
       tb_fail($sformatf("reference read 0x%010h lies in no reference buffer", addr));
       return;
     end
+    if (ref_ahead_take(addr)) return;
     if (!allowed)
       unexplained.push_back(
           $sformatf("reference read 0x%010h is no row that a frame of this run reads", addr));
