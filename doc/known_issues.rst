@@ -40,7 +40,7 @@ Weaknesses
 - Whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context ``inu_csr`` grants to the next frame, which the notes do not state (design review, W3, open).
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
-- ``tnr_look_dropped_first`` fails and is listed in ``dv/tests/known_issues.txt``. Frame 2 starts its reference reads ahead, and frame 1 then records a reference write error, so frame 2 bypasses and drops the reads, as the interface note (DRAM layout) allows. The model gives reference rows only for filtered frames, and no filtered frame of the case reads the buffer that frame 1 wrote, so the DRAM layout checker finds no frame for the eight reads. The model needs the rows that such a frame may read (the first eight bursts of its reads as a filtered frame, with its own ``DY`` and ``DX``), as rows that it may read but need not. ``tnr_look_dropped`` drops reads the same way in frame 4 and passes only because frame 2 read the same rows of the same buffer (see the item on the layout checker below).
+- ``tnr_first_after_enable_regranted`` fails and is listed in ``dv/tests/known_issues.txt`` (output mismatch at frame 2, line 0, beat 0). Frame 1 is filtered, ``ENABLE`` is cleared and set after its short frame, and frame 2 takes its context after that rise, so frame 2 must bypass (datapath note, Temporal filter). Ring write responses are held from frame 1's long start of frame until just after frame 2's, so frame 1 reaches the filter after frame 2's grant, and held again until the long start of frame of frame 4, so frame 2 reaches the filter only after frames 3 and 4 have been granted and one of them has taken frame 1's context. The block filters frame 2. A copy of the case that releases the hold before frame 3's grant passes, and one that releases it right after frame 3's grant fails the same way, so the grant of frame 1's context to a later frame appears to clear the record of the rise (architecture note, Reference buffers). It is not fixed.
 - The reads ahead of the temporal filter (architecture note, Reference buffers) have not been through ``make synth``, ``make pnr``, ``make gls`` or ``make mutants``. The cell, flip-flop and port-bit counts and the layout results of ``inu_tnr`` and its partitions in the notes and the README were measured before them. The change adds 133 flip-flops to ``inu_tnr_ctrl``, five input bits (the frame events) to ``inu_tnr`` and ``inu_tnr_ctrl``, one output bit to ``inu_tnr_ctrl`` and one input bit to each of ``inu_tnr_front`` and ``inu_tnr_back``, all registered, and no RAM.
 - No case reaches the drop of reads ahead when the frame before ends with fewer lines than ``HEIGHT`` (``ahead_lost_o`` of ``inu_tnr_rd``). Such a frame is cut or has overflowed, and its class reaches the context bits within the 15 cycles that the frame control waits after the next frame's short start of frame or the end of a long frame, so the next frame does not read ahead. The 15 cycles are a margin chosen by hand, not a bound taken from the RTL of ``inu_rx`` and ``inu_csr``. Only ``tnr_ref.m`` of ``make model`` checks the drop.
 - The ``inu_tnr`` unit testbench sends each frame's short start of frame event right after its grant, a few cycles before the frame's first beat, so reads ahead seldom overlap a running frame there. The top-level cases run them, and the minimum-period cases start every read ahead.
@@ -66,7 +66,7 @@ Weaknesses
 - Between the ends of the build parameter ranges only one build, (2686, 13, 37), is run, by ``make lint``, ``make elab``, the macro tilings and three top-level cases. No other unit testbench runs it.
 - The rule that every line buffer holds companded values is met in this reading: the short FIFO holds the sensor's own codes before linearization, the spatial filter's rows hold 12-bit companded codes, and the merge's ghost rows hold an 8-bit metric, which is smaller than a code. No test checks it beyond the storage widths that ``make synth`` reports.
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (model check note, What the models leave out).
-- The DRAM layout checker matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. The reads that a frame drops when it bypasses after reading ahead are checked only this way. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
+- The DRAM layout checker matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. The reads that a frame drops when it bypasses after reading ahead are matched against the first eight bursts of that frame's reads in order of output line, but only after the filtered frames, so in ``tnr_look_dropped``, where frame 6 reads the same rows of the same buffer, they are booked to frame 6 and their order is not checked. The checker does not check that reads ahead wait for the write responses of the rows they read. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in the ``inu_csr`` unit testbench, because the short FIFO level is not visible at the ports. Arbitration by least slack has no simulation check, because the ports show only the granted request, and only the ``inu_mem`` proof covers it.
 - ``stats_settings_b2b`` cannot show at the ports whether the next frame's first beat reaches the statistics tap within six cycles of the previous end of frame, the window of review case U5. On the RTL before the settings change the closest frames leave the output 44 cycles apart, and a frame with a long exposure follows at least 350 cycles after the frame before, which is close to one ring read latency of the case. These figures were not measured on the current RTL (design review, Review of the settings distribution, U5).
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.

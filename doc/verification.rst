@@ -59,7 +59,7 @@ A case JSON names the build (``MAX_WIDTH``, ``IN_BITS``, ``MAX_STAGGER``), the s
 
 A frame entry can also carry ``eof_stall`` (``cycles``, ``need_werr``), which writes an ``H`` line before the frame's last short line or before short line ``line``, and ``memory`` settings, applied before its first long beat, and an ``after`` action of kind ``memory``, applied after its last short line. Memory settings take ``bhold`` as [ID, 1 or 0]. An ``extra_lines`` fault of the short exposure with ``after_next_long`` set to n sends the lines past ``HEIGHT`` once the next frame has sent n long lines, instead of right after the frame's last line. An action that polls ``FRAME_STATUS`` (``poll``, ``status``, ``ctx_free``) fails after ``timeout`` cycles when that is given, and after 400,000 otherwise. A ``during`` action runs before the short line of the frame that its ``line`` names, so a statistics check there reads the bank of the frame before while this frame is still arriving. With ``apply_after_long`` set to n, the frame's settings and ``APPLY`` are written after long line n of the frame before, which must come ahead of that frame's short start of frame. A ``reset`` fault (``line``, ``beat``, ``cycles``, ``min_reads``) asserts the reset in that short line. The generator then expects the frames cut by the reset as ``any``, marks frames that ended less than 10,000 cycles before it as ``maybe``, reads every register back at its reset value and programs the next frame from the reset state.
 
-``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. The bypass after ``ENABLE`` is set follows from the order of the starts of frame and the ``ENABLE`` writes, so the model needs no timing for it. An ``after`` or ``during`` action of kind ``poll`` waits until ``FRAME_STATUS`` counts the frames that the model has sent by then. One of kind ``join_end`` tells the model that the join has finished the short exposure of a frame there (the frame of index ``frame``, by default its own), which decides the long lines that a short frame ended early still writes to the ring, and then polls the same way, so that no later long line arrives before that frame has left. The generator fails on a join end that comes before that short frame has ended, which for a frame whose rest was dropped is at the next short start of frame. In the first run of an overflow case both kinds of poll are a single read, because the model does not know the drops yet. On copies of the model with a wrong rule, ``cut_long_lead`` failed at the first long line written after the join end when those lines still went to the ring, ``enable_clear_cut_long`` failed at its poll when a long start of frame that arrives while ``ENABLE`` is clear left the cut frame open, and ``enable_clear_unpaired`` failed at the first reference byte when such a start of frame did not release the unpaired long frame. ``overflow_early_end`` failed at the first long line after the drop (ring line 52) when the dropped beat ended the short frame and released its long frame, and also when the frame waited for the next short start of frame but its later long lines were not written. It failed at its poll after frame 1 when the dropped beat ended the frame and only its long frame was waited for. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. One of kind ``read`` waits for the frame count in the same way and reads the shadowed register at ``addr``, which must return the model's pending set. One of kind ``ctx_free`` waits for the frame count in the same way (a single read in the first run of an overflow case), then ``wait`` cycles more (2,000 by default) for the last reference write responses, and reads ``STATUS.CTX_BUSY`` at 0. The generator fails if the model still has a frame there that holds a context, because the model cannot tell which context that is. A frame whose ``width`` is above ``MAX_WIDTH`` is programmed with that value and sent with lines of ``MAX_WIDTH`` pixels, because the model stores ``MAX_WIDTH`` for it as the interface note states.
+``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. The bypass after ``ENABLE`` is set follows from the order of the starts of frame and the ``ENABLE`` writes, so the model needs no timing for it. An ``after`` or ``during`` action of kind ``poll`` waits until ``FRAME_STATUS`` counts the frames that the model has sent by then. One of kind ``join_end`` tells the model that the join has finished the short exposure of a frame there (the frame of index ``frame``, by default its own), which decides the long lines that a short frame ended early still writes to the ring, and then polls the same way, so that no later long line arrives before that frame has left. The generator fails on a join end that comes before that short frame has ended, which for a frame whose rest was dropped is at the next short start of frame. In the first run of an overflow case both kinds of poll are a single read, because the model does not know the drops yet. On copies of the model with a wrong rule, ``cut_long_lead`` failed at the first long line written after the join end when those lines still went to the ring, ``enable_clear_cut_long`` failed at its poll when a long start of frame that arrives while ``ENABLE`` is clear left the cut frame open, and ``enable_clear_unpaired`` failed at the first reference byte when such a start of frame did not release the unpaired long frame. ``overflow_early_end`` failed at the first long line after the drop (ring line 52) when the dropped beat ended the short frame and released its long frame, and also when the frame waited for the next short start of frame but its later long lines were not written. It failed at its poll after frame 1 when the dropped beat ended the frame and only its long frame was waited for. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. A frame's ``after_long_sof`` actions run right after its long start of frame beat, inside its first long line, which lets a memory setting such as ``bhold`` change between a grant and the write of that line. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. One of kind ``read`` waits for the frame count in the same way and reads the shadowed register at ``addr``, which must return the model's pending set. One of kind ``ctx_free`` waits for the frame count in the same way (a single read in the first run of an overflow case), then ``wait`` cycles more (2,000 by default) for the last reference write responses, and reads ``STATUS.CTX_BUSY`` at 0. The generator fails if the model still has a frame there that holds a context, because the model cannot tell which context that is. A frame whose ``width`` is above ``MAX_WIDTH`` is programmed with that value and sent with lines of ``MAX_WIDTH`` pixels, because the model stores ``MAX_WIDTH`` for it as the interface note states.
 
 The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
 
@@ -75,12 +75,12 @@ A reference write error is the only error that can be recorded after a frame's e
 DRAM layout file
 ----------------
 
-The model lists, in the order the block must write them, every ring line that the ingress accepts and every reference row that a frame with ``TNR_EN`` writes, packed by the generator as the DRAM layout of the interface note gives it, and for every filtered frame the reference rows and bursts that its output rows need. A line cut by an abort or a release is listed as partial, with only the bytes it received. ``Z`` marks a reset. The checker ``inu_tb_dram_check`` takes every AXI burst at the ports and compares it with that list:
+The model lists, in the order the block must write them, every ring line that the ingress accepts and every reference row that a frame with ``TNR_EN`` writes, packed by the generator as the DRAM layout of the interface note gives it, and for every filtered frame the reference rows and bursts that its output rows need. For a frame that bypasses only because the frame before it turned bad, while its read buffer holds its ``WIDTH``, ``HEIGHT`` and base and no rise of ``ENABLE`` makes it the first after enable, the file lists the reads that it may have issued ahead and dropped (interface note, DRAM layout): the first eight bursts of its reads as a filtered frame, with its own ``DX`` and ``DY``, in order of output line. A line cut by an abort or a release is listed as partial, with only the bytes it received. ``Z`` marks a reset. The checker ``inu_tb_dram_check`` takes every AXI burst at the ports and compares it with that list:
 
 - Every ring address must be ``RING_BASE`` + 256 · (P_ring · s + b) with s below 128 and b below the line's bursts, P_ring computed by the checker from the build parameters. A line's bursts go to one slot in order from burst 0, and lines are written in the order they were accepted. A partial line may be written in part or not at all.
 - Every written byte of a line or row must equal the packed value, with its strobe high. Bytes past the line's last bit must have their strobe low, and the bits of a partly used byte past the last pixel must be 0.
 - Every reference write must fall in a row that a frame writes, each burst once per frame, and every row of a frame must be written by the end of the case. A frame cut short writes only the rows it received, and the file lists only those. A write is booked to the first frame on its buffer that writes its row and has not yet written its burst, so a later frame's write of the rows that a cut frame left out is booked to the later frame.
-- Every reference read must fall in a row that a filtered frame reads at its offset, and every burst that the model needs for an output row must be read. The checker does not know which frame is in progress, so a read is matched against every filtered frame between two resets, and a stray read of a bypassed frame passes where another frame reads the same row of the same buffer.
+- Every reference read must fall in a row that a filtered frame reads at its offset, or be one of the reads ahead listed for a bypassed frame, and every burst that the model needs for an output row must be read. Reads ahead are allowed and never required. They are taken in order of output line, so a read of a later line while an earlier listed line still has a burst to come is not taken, and each listed burst is taken once. The checker does not know which frame is in progress, so a read is matched first against every filtered frame between two resets and only then against the reads ahead, and a stray read of a bypassed frame passes where another frame reads the same row of the same buffer. On a copy of ``tnr_look_dropped_first`` whose list of reads ahead was cut to seven bursts, put out of line order or moved down by one row, the checker failed with one reference read that matches no row.
 - A ring read must name a slot holding a checked line and a burst below that line's count.
 
 Cases whose counters come from the case file carry no contents, and only the addresses are checked. A reference write then needs only to fall within ``HEIGHT`` rows of a buffer that some frame writes.

@@ -365,6 +365,8 @@ class Builder:
                 last = int(has_last and k == len(beats) - 1)
                 self.cmds.append(("B", dest, int(beats[k][0]), int(beats[k][1]), sof, last, f))
                 self.cycle += 1
+                if sof and dest == LONG and "after_long_sof" in fr:
+                    self.run_actions(fr["after_long_sof"], f)
                 if sof and dest == LONG and "short_sof_after" in fr:
                     self.short_line_inside(f, fr, short_lines[f], fs, ns)
                     ns = 1
@@ -832,6 +834,10 @@ def format_dram(records, in_bits, content):
             lines.append("ref_read %x %d %d %d %s %d %s %d %s" % (
                 base, width, height, len(allowed), " ".join(map(str, allowed)), len(needed),
                 " ".join(map(str, needed)), len(bursts), " ".join(map(str, bursts))))
+        elif kind == "ref_ahead":
+            _, base, width, height, reads = r
+            lines.append("ref_ahead %x %d %d %d %s" % (
+                base, width, height, len(reads), " ".join("%d %d %d" % t for t in reads)))
         else:
             raise ValueError("unknown DRAM record %r" % (kind,))
     lines.append("end")
