@@ -392,7 +392,7 @@ The bypass is still decided when the frame's first beat is at the filter (datapa
 Two bypass conditions are judged in the cycle that the frame's first beat reaches the head of the unit's input FIFO, whatever the frame control is doing then:
 
 - The frame before was bad. Its classes stay in its context until ``inu_csr`` grants that context again, and a class can arrive long after the frame's reference writes are answered and its end of frame has left (``GEOM_S`` of a line past ``HEIGHT`` while the output is stalled). ``inu_tnr`` therefore sees every grant and collects the classes of the frame before until its context is granted again.
-- ``ENABLE`` rose after the frame before was granted its context and before the frame was granted its own (datapath note, Temporal filter). ``inu_tnr`` takes ``ENABLE`` from ``inu_csr`` and sees every grant. At a grant, the context records whether a rise has come since the grant of each other context, and whether one has come since the grant of the last frame to arrive. An arriving frame reads the first record, at the context of the frame before, when the frame before arrived after the arriving frame's grant, and the second record otherwise. A later grant clears its context's entry in the records of the others, because no rise lies between a grant and an earlier one. A frame that holds a context but never reaches the filter (a long frame released without a partner) is never the frame before, so the bypass goes to the next one. Reset counts as a rise, and a grant in the cycle of a rise counts as after it. That cannot occur in the block, because a grant comes in the cycle after a start of frame that saw ``ENABLE`` set. The records take 19 flip-flops.
+- ``ENABLE`` rose after the frame before was granted its context and before the frame was granted its own (datapath note, Temporal filter). ``inu_tnr`` takes ``ENABLE`` from ``inu_csr`` and sees every grant. At a grant, the context records whether a rise has come since the grant of each other context, and whether one has come since the grant of the last frame to arrive. When a frame arrives, every other context takes from its first record the entry of the arriving frame's context. An arriving frame uses that entry when the frame before arrived after the arriving frame's grant, and the second record otherwise. The entry is taken at the arrival because the frame before's context can be granted again before the next frame arrives, and a later grant clears its context's entry in the records of the others, since no rise lies between a grant and an earlier one. A frame that holds a context but never reaches the filter (a long frame released without a partner) is never the frame before, so the bypass goes to the next one. Reset counts as a rise, and a grant in the cycle of a rise counts as after it. That cannot occur in the block, because a grant comes in the cycle after a start of frame that saw ``ENABLE`` set. The records take 22 flip-flops.
 
   A single mark, armed by a rise and taken by the first frame to arrive among those granted while it was armed, is not enough. With ``ENABLE`` cleared and set again while such a frame is still on its way, that frame takes the mark, and the first frame granted after the second rise is filtered against a reference written before the second clear.
 

@@ -289,7 +289,8 @@ module inu_tnr_ctrl
   // it at the filter and its own grant. Each context keeps from its grant whether a rise came
   // after the grant of every other context and after that of the last frame to arrive. A frame
   // that never arrives drops out of the comparison, and a grant in the cycle of a rise counts
-  // as after it.
+  // as after it. The entry of the frame before is taken when that frame arrives, because its
+  // context can be granted again before the next frame arrives, and that grant clears it.
   logic enable_q;
   logic rise;
   logic [CtxN-1:0] rise_since_grant_q;
@@ -297,10 +298,11 @@ module inu_tnr_ctrl
   logic [CtxN-1:0] rise_before_grant_q;  // between that grant and the context's grant
   logic [CtxN-1:0][CtxN-1:0] rise_between_q;  // [c][d]: between the grants of d and c
   logic [CtxN-1:0] passed_q;  // a frame has arrived since the context's grant
+  logic [CtxN-1:0] rise_after_prev_q;  // between the grants of the last arrival and the context
   logic first_after_enable;
 
   assign rise = enable_i && !enable_q;
-  assign first_after_enable = passed_q[head_ctx_i] ? rise_between_q[head_ctx_i][prev_ctx_q] :
+  assign first_after_enable = passed_q[head_ctx_i] ? rise_after_prev_q[head_ctx_i] :
       rise_before_grant_q[head_ctx_i];
 
 
@@ -315,6 +317,7 @@ module inu_tnr_ctrl
       rise_before_grant_q <= '0;
       rise_between_q <= '0;
       passed_q <= '0;
+      rise_after_prev_q <= '0;
       after_enable_q <= 1'b0;
       prev_bad_q <= 1'b0;
       prev_valid_q <= 1'b0;
@@ -347,11 +350,17 @@ module inu_tnr_ctrl
           rise_before_grant_q[c] <= rise_since_arrived_q;
           rise_between_q[c] <= rise_since_grant_q;
           passed_q[c] <= arrive;
+          if (arrive) begin
+            rise_after_prev_q[c] <= rise_since_grant_q[head_ctx_i];
+          end
         end else begin
           rise_since_grant_q[c] <= rise_since_grant_q[c] || rise;
           passed_q[c] <= passed_q[c] || arrive;
           if (grant_q) begin
             rise_between_q[c][grant_ctx_q] <= 1'b0;
+          end
+          if (arrive) begin
+            rise_after_prev_q[c] <= rise_between_q[c][head_ctx_i];
           end
         end
       end
@@ -422,7 +431,7 @@ module inu_tnr_ctrl
       !arrive;
   assign look_sel = (la_state_q == LA_SELECT);
   assign port_hold = (la_state_q == LA_CHECK) || (la_state_q == LA_START);
-  assign look_after_enable = passed_q[look_ctx_q] ? rise_between_q[look_ctx_q][prev_ctx_q] :
+  assign look_after_enable = passed_q[look_ctx_q] ? rise_after_prev_q[look_ctx_q] :
       rise_before_grant_q[look_ctx_q];
 
   // Bypass as far as it is known before the arrival: the read buffer is the one that the last

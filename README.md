@@ -140,7 +140,7 @@ Every row that met has every net routed and no DRC violation. The runs ran two t
 
 ## Release
 
-Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl` meet every layout criterion, and `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the three partitions of `inu_csr` have not been laid out. Frames with the temporal filter on and 64-pixel lines at 86 cycles a line pair fall behind at the minimum frame period (`min_period_tnr_dense`, Known issues), and with the memory at 75% so do five of the 18 cases at the shortest legal period of their frames (Known issues). A frame whose last short line ends short no longer waits for a later start of frame. A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states. A write of `WIDTH` above `MAX_WIDTH` stores `MAX_WIDTH`, so it no longer holds a frame (`width_above_max`). A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues). The first frame after a rise of `ENABLE` is filtered instead of bypassed when the context of the frame before it is granted to a later frame before it reaches the filter (`tnr_first_after_enable_regranted`, Known issues).
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl` meet every layout criterion, and `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the three partitions of `inu_csr` have not been laid out. Frames with the temporal filter on and 64-pixel lines at 86 cycles a line pair fall behind at the minimum frame period (`min_period_tnr_dense`, Known issues), and with the memory at 75% so do five of the 18 cases at the shortest legal period of their frames (Known issues). A frame whose last short line ends short no longer waits for a later start of frame. A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states. A write of `WIDTH` above `MAX_WIDTH` stores `MAX_WIDTH`, so it no longer holds a frame (`width_above_max`). A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues).
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
