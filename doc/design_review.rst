@@ -1,7 +1,7 @@
 Design review
 =============
 
-The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out. A sixth review took the frame end of a short last line, the count of a class whose frame's context has been granted again and the temporal filter's bypass decisions, and found two faults and four gaps in the notes, all still open. A seventh review took the partitions of ``inu_csr`` and the store of ``MAX_WIDTH`` for a ``WIDTH`` above it, with the RTL and a formal comparison of the unit before and after the split. It found no fault in the RTL and one gap in the notes, still open. The temporal filter's reads ahead of the next frame have not had an independent review yet. The last section holds the cases worked through while they were designed, for that review to start from.
+The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out. A sixth review took the frame end of a short last line, the count of a class whose frame's context has been granted again and the temporal filter's bypass decisions, and found two faults and four gaps in the notes, all still open. A seventh review took the partitions of ``inu_csr`` and the store of ``MAX_WIDTH`` for a ``WIDTH`` above it, with the RTL and a formal comparison of the unit before and after the split. It found no fault in the RTL and one gap in the notes, still open. An eighth review took the temporal filter's reads ahead of the next frame, with the RTL. It found one fault in the interface note, the bound on what a frame reads before it drops its reads ahead, and showed the cause of a fault older than the change, the record of an ``ENABLE`` rise that a later grant clears. Both are still open.
 
 First review
 ------------
@@ -351,52 +351,56 @@ The miter stays out of the project, because it needs a second copy of the unit f
      - State the crossing on its own in the known issues, with the fanout on the receiving side. Before a release, check the arrival at the output pins of ``inu_csr_bus`` from its layout against the input delay that the context partitions assume.
      - Open. No run covers it until the partitions of ``inu_csr`` are laid out.
 
-Cases worked for the reads ahead
---------------------------------
+Review of the reads ahead
+-------------------------
 
-The temporal filter now starts the next frame's reference reads while the frame before still runs, and drops them if the frame bypasses after all (architecture note, Settings distribution and Reference buffers, interface note, DRAM layout). Before the change, 64 x 15 frames at stagger 11 with 86-cycle line pairs, long starts of frame 1,300 cycles apart and reads after 450 cycles came to the filter every 1,380 to 1,400 cycles, each frame's first beat waiting about 465 cycles for its reads, until frame 15 found no free context. With it they come every 1,300 cycles, and the first beat is taken 5 cycles after it arrives in all but one frame (33 cycles). The cases below were worked through the notes and the RTL while the change was designed, and were run in simulation where the last column says so. They are not an independent review.
+We reviewed the temporal filter's reads ahead of the next frame (architecture note, Settings distribution and Reference buffers, interface note, DRAM layout and Requests that meet, datapath note, Temporal filter) with the RTL of ``inu_tnr``, against the requirements and the notes. We started from the cases worked while the change was designed, which this section replaces, and worked each case below by hand through the RTL. The cases in the last column were run on the default build. The copies of ``min_period_tnr_dense`` named there, whose frames read ahead in every frame, were run once and not kept, because they passed.
+
+Most of the change holds. The select names the next frame for one cycle, and the struct shows that frame in the next cycle only. In that cycle the pipeline enable is low and the registers of the front and back partitions keep their contents, while those of the frame control take the next frame's geometry, bases and offsets and hold them for the check and the start. The frame control reads them only in its setup states, which cannot overlap a look-ahead, and the reader and the writer keep their own copies. The checks before a start ahead read the same records as the decision at the frame's start. A start ahead and a start after the decision exclude each other, because a look-ahead needs no start pending and a frame cannot reach its setup during one. The queue of frames cannot overflow, because the frame at the filter holds a context and is no longer queued.
+
+Budgets. The change adds the 133 flip-flops that the architecture note counts (106 in the reader, 27 net in the frame control) and no RAM. ``syn/port_paths.tcl``, run on the partitions alone, gives 179, 426 and 390 input bits and 206, 103 and 364 output bits for ``inu_tnr_front``, ``inu_tnr_back`` and ``inu_tnr_ctrl``, and no input-to-output path in any of them. Inside ``inu_tnr_ctrl`` the reader has two such paths, from ``ref_pop_i`` and ``stop_i`` to ``ahead_lost_o``, which end at a flip-flop of the frame control. The long path runs from ``head_valid_i`` through the take, the reader's stop, the hand-over and the start ahead. With ``inu_tnr_ctrl`` mapped by Yosys to two-input gates, ``head_valid_i`` reaches a flip-flop through at most 15 gates, and its cone ends at 306 flip-flop bits. Layout will add three or four levels of buffers. At 20 to 35 ps a gate at the slow corner this is about 0.3 to 0.7 ns against the 1,292 ps that the port budget leaves, so we expect it to fit, but only ``make pnr UNIT=inu_tnr_ctrl`` can show it. In ``tnr_look_dropped_first`` the reads ahead of frame 2 start 23 cycles after its short start of frame and the first one leaves 42 cycles later, and the frame reaches the filter 518 cycles after its short start of frame. At a read latency of 450 cycles its first words therefore return about when its setup at the filter ends. The reads ahead hide the round trip because the frame's first beat waits about as long for its own ring read.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 8 32 30
 
-   * - Case
+   * - Failing case
      - Severity
-     - Outcome or fix
+     - Fix
      - Covered by
-   * - X1. The frame before turns bad after the next frame's reads have started. Minimum-period timing as above, reference row 12 of frame 3 answered with ``SLVERR`` about 180 cycles after frame 4 started reading ahead and 315 cycles before frame 4 reaches the filter. Frame 4 must bypass, so the reads must not be used, and the bypass must not depend on them.
-     - high
-     - The bypass is decided when the frame arrives, as before, and a frame that read ahead drops its reads at that decision unless it is filtered and reads the same buffer. The interface note (DRAM layout) now states what such a frame may have read.
-     - ``tnr_look_dropped`` (passes, cover ``cover_look_dropped``) and ``tnr_look_dropped_first``, which runs it on the first filtered frame (passes, the model lists the reads ahead that the frame may drop).
-   * - X2. The next frame from the order of grants. A long frame at stagger 4 is granted and has 2 lines when a short start of frame finds no partner for it and takes a new context, and that short frame reaches the filter first. A long frame released without a partner is granted and never reaches the filter. Reads ahead for the frame of the oldest grant would be dropped in the first case and never used in the second, and could lie in a buffer that no frame reads.
-     - medium
-     - The next frame is taken from the short starts of frame (``FEV_SHT_PAIR`` and ``FEV_SHT_ABSENT``), which give the order at the filter, in a queue of three contexts.
-     - Assertion ``arrival_in_order`` of ``inu_tnr_ctrl`` in every top-level case. ``tnr_first_after_enable_missing`` has a long frame released without a partner. No case was checked for the first order.
-   * - X3. The next frame's settings while the frame before is in the blend pipeline. The select names one context, and the blend table is read at the port. ``tnr_settings_b2b`` changes ``BLEND_LUT``, ``NR_CKNEE`` and the scales on every frame, so a stage of frame f that reads the port while the struct shows f+1 blends with the wrong table.
-     - high
-     - The select names the next frame for one cycle, in which the whole blend pipeline stands still and the registers behind the port hold (architecture note, Settings distribution). A second copy of the blend table would cost 144 flip-flops.
-     - ``tnr_settings_b2b``, ``ref_settings_b2b``, the minimum-period cases (a look-ahead in every running frame) and assertion ``peek_outside_setup``.
-   * - X4. Reads ahead against the writes of the frame before. The next frame reads the buffer that the running frame is still writing, at ``DY`` = +64 on 64 x 16 frames, so its row 0 is the running frame's last row.
-     - high
-     - The reads ahead keep the rule of review case R1, gated by the count of the buffer's writing frame, which is the running frame.
-     - ``tnr_offsets``, the minimum-period cases, assertion ``read_after_write_response``, the memory model's check, and ``tnr_ref.m`` (test fault 3).
-   * - X5. The frame before ends with fewer lines than ``HEIGHT`` while the next frame's words wait behind its own. The reader's FIFO then holds rows of the cut frame ahead of the next frame's rows, and a data side that moved on at the frame end would give the next frame the cut frame's rows.
-     - high
-     - The reader counts the words that each frame requested and hands the data side over only when the frame that ends has left nothing behind. Otherwise it drops both frames' reads. The frame that ended short is bad, so the next frame bypasses anyway.
-     - ``tnr_ref.m`` (cut frame with reads ahead). Not reached in simulation, because the class of the cut reaches the filter before the next frame reads ahead (known issues).
-   * - X6. The next frame would bypass for a reason already known: another ``WIDTH`` or base (``ref_settings_b2b`` changes both on every frame), a known write error of the buffer, a bad frame before it, ``TNR_EN`` clear or a rise of ``ENABLE``. Reads ahead would only be dropped.
+   * - Y1. A frame that drops its reads ahead has read more than eight bursts. Frames of 64 x 15 at stagger 11, 86-cycle line pairs, long starts of frame 1,300 cycles apart, reads after 450 cycles, write responses after 20. Frame 2 starts its reads ahead at cycle 7,714. The write of reference row 11 of frame 1 is answered with ``SLVERR`` at 7,824. An output stall of 500 cycles from frame 2's first short line holds frame 1's last lines, so frame 2 reaches the filter at 8,343 and bypasses. A 64-pixel row uses 6 of the 16 words of its burst, and the other 10 free their FIFO space when they arrive, so once the first eight reads return the reader issues two more. Frame 2 has read rows 0 to 9 when it drops them. The interface note (DRAM layout) allows at most the first eight bursts, and the model and the DRAM checker follow it. The read FIFO limits reads ahead to 8 bursts in flight and 128 words held, so for rows of one burst (``WIDTH`` up to 170) a frame can read all its rows ahead.
      - low
-     - The frame control checks these before it starts the reads ahead, with the same records that the decision uses.
-     - ``ref_settings_b2b``, ``ref_werr``, ``tnr_bypass``, ``tnr_first_after_enable_missing``.
-   * - X7. A look-ahead that meets the next frame's arrival, the end of the running frame or the reader's stop. The frame arrives, or the running frame ends, between the cycle that names it and the cycle that would start the reads.
-     - medium
-     - The reads start only if the frame is still the head of the queue and the reader is free in that cycle, and a frame that arrives waits in ``F_IDLE`` or ``F_WAIT`` for the look-ahead to end. Otherwise the frame starts its reads after its decision, as before.
-     - Assertions ``start_when_free`` and ``start_apart_from_stop`` of ``inu_tnr_rd`` and ``select_names_frame`` of ``inu_tnr_ctrl``. No case was checked for these cycles.
-   * - X8. The frame before waits at the join for long lines that never come. In ``cut_open_long_refused`` frame 1 loses its long exposure after 5 lines, so the join holds it until the next long start of frame closes that long frame about 6,600 cycles later and records ``GEOM_L``. Frame 2, a short frame without a long exposure, is queued meanwhile. Reading ahead 15 cycles after its short start of frame, it read five rows of the buffer that frame 1 wrote, bypassed when frame 1 turned bad, and no frame of the case reads those rows, so the DRAM layout checker failed the case.
-     - medium
-     - The frame control reads ahead only once the frame before has all the long lines that it will get (its long frame closed or released, or none), and 15 cycles after the last long frame's end as well as after the head's short start of frame. The frame events carry both.
-     - ``cut_open_long_refused``, which failed on the first version of the change and passes now.
-   * - X9. Storage. The change keeps a second frame's settings in the reader and the word counts of two frames, a queue of three contexts and the look-ahead state.
+     - State in the interface note that such a frame has read a leading part of its reads as a filtered frame, in the same order and under the same wait for write responses, and let the model list all of them as reads that it may make. The other way is to stop the reads ahead after eight bursts until the frame's decision, with a counter in the reader.
+     - ``tnr_look_dropped_held`` (fails, known issues). The output matches the model in every frame, so the drop with words in the read FIFO works.
+   * - Y2. The record of an ``ENABLE`` rise is lost when the frame before's context is granted again. In ``tnr_first_after_enable_regranted`` the rise comes at cycle 2,690 and frame 2 takes context 0 at 2,869. Frame 1 (context 1) reaches the filter at 3,379, so frame 2's decision reads ``rise_between_q[0][1]``, which is set, and the look-ahead at 3,399 reads it too and does not read ahead. Frame 3 takes context 1 at 4,914, and that grant clears ``rise_between_q[0][1]``, which stands for the grants of frame 3 and frame 2 from then on. Frame 2 reaches the filter at 6,745, with frame 1 still the frame before, reads the cleared bit and is filtered against the reference written before the disable. The fault is older than the reads ahead (review case W2), and the look-ahead reads the same record.
+     - high
+     - Keep one bit per context for a rise between the grant of the last frame to reach the filter and the context's own grant. Load it at the context's grant from ``rise_since_arrived_q`` (or the rise of that cycle), and at every arrival from ``rise_between_q`` of the arriving context, so that a later grant of that context no longer changes it. The bypass and the look-ahead then read this bit instead of ``rise_between_q`` and ``rise_before_grant_q``. It costs three flip-flops.
+     - ``tnr_first_after_enable_regranted`` (fails, known issues). Open.
+   * - Y3. The frame before turns bad after the next frame's reads have started. A reference write error of the frame before (designer's case), and a ring read error on its last line.
      - none
-     - 133 flip-flops in ``inu_tnr_ctrl`` and no RAM (architecture note, Reference buffers). The read FIFO stays at eight bursts, which the two frames share.
-     - Counted from the RTL. ``make synth`` has not been run on it.
+     - No fault. The bypass is decided at the frame's start as before, and the reads are dropped there. A write error that reaches the filter after that start leaves the frame filtered with the failed rows read as failed reads, as the interface note (Requests that meet) allows. Copies of ``tnr_look_dropped_held`` with the stall one line later reach this order, which the model does not predict, so cases must keep clear of it.
+     - ``tnr_look_dropped``, ``tnr_look_dropped_first``, ``tnr_look_ring_err`` (a ring read error on line 14 of frame 3, frame 4 drops its reads ahead)
+   * - Y4. The order of frames at the filter. A short frame without partner reaches the filter ahead of a long frame granted earlier, and a long frame released without partner never reaches it.
+     - none
+     - No fault. The queue takes the short starts of frame, and a released long frame is never queued.
+     - ``tnr_first_after_enable_missing``, copies of ``min_period_tnr_dense`` with frame 3's short exposure missing and with its long exposure missing, assertion ``arrival_in_order``
+   * - Y5. ``DY`` at +64 and -64, with ``DX`` at +64, -64 and small values, changed on every frame at the minimum period. At +64 every read ahead waits until the running frame has every row answered, and at -64 it reads rows 0 and 1 only. The reader keeps the request frame's settings apart from those of the frame whose data it delivers, and the data side takes the new frame's settings only at the hand-over.
+     - none
+     - No fault.
+     - ``tnr_look_offsets`` (reads ahead in every frame), ``tnr_offsets``
+   * - Y6. Reset with reads ahead in flight, and in the cycles of a look-ahead. Every register of the look-ahead, the queue and the reader's two frames is reset, and the port registers follow the struct of context 0.
+     - none
+     - No fault.
+     - ``tnr_look_reset`` (reset in frame 3's second line with reads outstanding, then four frames), ``reset_mid_tnr``
+   * - Y7. A frame cut short while the next frame waits, and the drop of both frames' reads (``ahead_lost_o``). The class of the cut reaches the context within the 15 cycles that the frame control waits, so the next frame does not read ahead, and the drop is not reached.
+     - none
+     - No fault found. The 15 cycles are still a margin and not a bound (known issues).
+     - Copies of ``min_period_tnr_dense`` with frame 3 cut after 12 short lines, after 13 short lines and 9 beats, and after 13 long lines and 5 beats. ``tnr_ref.m`` of ``make model``.
+   * - Y8. ``ENABLE`` cleared and set between frames at the minimum period (200 cycles after a short frame and set 100 cycles later, or cleared and set 10 cycles apart).
+     - none
+     - No fault beyond Y2.
+     - Copies of ``min_period_tnr_dense``, ``tnr_first_after_enable_missing``
+   * - Y9. The frame before waits at the join for long lines that never come, and records ``GEOM_L`` only when a later long start of frame closes its long frame, about 6,600 cycles after the next frame was queued.
+     - none
+     - No fault. The next frame reads ahead only once the frame before has all the long lines that it will get and 15 cycles have passed since the end of the last long frame.
+     - ``cut_open_long_refused``

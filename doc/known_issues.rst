@@ -40,7 +40,8 @@ Weaknesses
 - Whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context ``inu_csr`` grants to the next frame, which the notes do not state (design review, W3, open).
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
-- ``tnr_first_after_enable_regranted`` fails and is listed in ``dv/tests/known_issues.txt`` (output mismatch at frame 2, line 0, beat 0). Frame 1 is filtered, ``ENABLE`` is cleared and set after its short frame, and frame 2 takes its context after that rise, so frame 2 must bypass (datapath note, Temporal filter). Ring write responses are held from frame 1's long start of frame until just after frame 2's, so frame 1 reaches the filter after frame 2's grant, and held again until the long start of frame of frame 4, so frame 2 reaches the filter only after frames 3 and 4 have been granted and one of them has taken frame 1's context. The block filters frame 2. A copy of the case that releases the hold before frame 3's grant passes, and one that releases it right after frame 3's grant fails the same way, so the grant of frame 1's context to a later frame appears to clear the record of the rise (architecture note, Reference buffers). It is not fixed.
+- ``tnr_first_after_enable_regranted`` fails and is listed in ``dv/tests/known_issues.txt`` (output mismatch at frame 2, line 0, beat 0). Frame 1 is filtered, ``ENABLE`` is cleared and set after its short frame, and frame 2 takes its context after that rise, so frame 2 must bypass (datapath note, Temporal filter). Ring write responses are held from frame 1's long start of frame until just after frame 2's, so frame 1 reaches the filter after frame 2's grant, and held again until the long start of frame of frame 4, so frame 2 reaches the filter only after frames 3 and 4 have been granted and one of them has taken frame 1's context. The block filters frame 2. A copy of the case that releases the hold before frame 3's grant passes, and one that releases it right after frame 3's grant fails the same way, The grant of frame 1's context to frame 3 clears the bit that records the rise for frame 2 (design review, Y2, with a fix). It is not fixed.
+- ``tnr_look_dropped_held`` fails and is listed in ``dv/tests/known_issues.txt``. Frame 2 reads ahead while an output stall of 500 cycles holds the end of frame 1, and bypasses because a reference write of frame 1 failed in the meantime. Its 64-pixel rows use 6 of the 16 words of a burst, so the read FIFO lets it issue ten reads before it drops them, while the interface note (DRAM layout) allows the first eight and the model lists only those (design review, Y1). The output matches the model.
 - The reads ahead of the temporal filter (architecture note, Reference buffers) have not been through ``make synth``, ``make pnr``, ``make gls`` or ``make mutants``. The cell, flip-flop and port-bit counts and the layout results of ``inu_tnr`` and its partitions in the notes and the README were measured before them. The change adds 133 flip-flops to ``inu_tnr_ctrl``, five input bits (the frame events) to ``inu_tnr`` and ``inu_tnr_ctrl``, one output bit to ``inu_tnr_ctrl`` and one input bit to each of ``inu_tnr_front`` and ``inu_tnr_back``, all registered, and no RAM.
 - No case reaches the drop of reads ahead when the frame before ends with fewer lines than ``HEIGHT`` (``ahead_lost_o`` of ``inu_tnr_rd``). Such a frame is cut or has overflowed, and its class reaches the context bits within the 15 cycles that the frame control waits after the next frame's short start of frame or the end of a long frame, so the next frame does not read ahead. The 15 cycles are a margin chosen by hand, not a bound taken from the RTL of ``inu_rx`` and ``inu_csr``. Only ``tnr_ref.m`` of ``make model`` checks the drop.
 - The ``inu_tnr`` unit testbench sends each frame's short start of frame event right after its grant, a few cycles before the frame's first beat, so reads ahead seldom overlap a running frame there. The top-level cases run them, and the minimum-period cases start every read ahead.

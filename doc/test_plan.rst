@@ -32,7 +32,7 @@ Features and cases
      - ``ratio_1``, ``ratio_16``, ``clip_both``, ``ghost_rect``, ``accuracy``
      - ``both_clipped``, ``ghost_weight_max``
    * - Temporal filter: blend, offsets, bypass rules, compander change
-     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``, ``tnr_odd_height`` (an odd ``HEIGHT`` of 11 with ``DY`` of 2 and 62, so that the row clamp lands on both parities below the last row), ``ghost_odd_height`` (13 rows, ``DY`` of -4 and 4, all three filters on), ``tnr_bad_after_wresp`` (a short line past ``HEIGHT`` 400 cycles after the last line of a filtered frame, after its last reference row was answered and while its end of frame is held at the output, so the next frame must bypass), ``tnr_first_after_enable_missing`` (``ENABLE`` cleared 300 cycles before a frame's long start of frame and set again 100 cycles after its short one, so both are discarded, then a long frame without a short exposure, released at S + 3 lines, so the next whole frame is the first to reach the filter and must bypass), ``tnr_look_dropped`` (the minimum-period timing of ``min_period_tnr_dense`` with a write error on reference row 12 of frame 3, which reaches the filter after frame 4 has started its reads ahead and before frame 4 is decided, so frame 4 bypasses and drops them), ``tnr_look_dropped_first`` (the same on frame 1, the first filtered frame, whose buffer no later frame reads), ``tnr_first_after_enable_regranted`` (``ENABLE`` cleared and set between the grants of a filtered frame and the next one, whose first beat is held at the join by ring write responses until the filtered frame has left and two later frames are granted, one of them with its context, a known issue)
+     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``, ``tnr_odd_height`` (an odd ``HEIGHT`` of 11 with ``DY`` of 2 and 62, so that the row clamp lands on both parities below the last row), ``ghost_odd_height`` (13 rows, ``DY`` of -4 and 4, all three filters on), ``tnr_bad_after_wresp`` (a short line past ``HEIGHT`` 400 cycles after the last line of a filtered frame, after its last reference row was answered and while its end of frame is held at the output, so the next frame must bypass), ``tnr_first_after_enable_missing`` (``ENABLE`` cleared 300 cycles before a frame's long start of frame and set again 100 cycles after its short one, so both are discarded, then a long frame without a short exposure, released at S + 3 lines, so the next whole frame is the first to reach the filter and must bypass), ``tnr_look_dropped`` (the minimum-period timing of ``min_period_tnr_dense`` with a write error on reference row 12 of frame 3, which reaches the filter after frame 4 has started its reads ahead and before frame 4 is decided, so frame 4 bypasses and drops them), ``tnr_look_dropped_first`` (the same on frame 1, the first filtered frame, whose buffer no later frame reads), ``tnr_first_after_enable_regranted`` (``ENABLE`` cleared and set between the grants of a filtered frame and the next one, whose first beat is held at the join by ring write responses until the filtered frame has left and two later frames are granted, one of them with its context, a known issue), ``tnr_look_dropped_held`` (the reads ahead of ``tnr_look_dropped_first`` held behind an output stall of 500 cycles, so that the frame reads ten bursts before it drops them, a known issue), ``tnr_look_offsets`` (``DY`` and ``DX`` of +64, -64 and small values changed on every frame at the minimum period), ``tnr_look_reset`` (reset with reads ahead outstanding) and ``tnr_look_ring_err`` (a ring read error on the last line of the frame before, after the next frame has started its reads ahead)
      - ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``, ``tnr_offset_outside``
    * - Spatial filter and its flush
      - ``snr_edges``, ``snr_noise``, ``snr_odd_height`` (11 and 9 rows), ``snr_weights_b2b`` (spatial and range weights changed on each of ten back-to-back frames), ``cut_frame``, ``cut_3840``
