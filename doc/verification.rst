@@ -75,7 +75,7 @@ A reference write error is the only error that can be recorded after a frame's e
 DRAM layout file
 ----------------
 
-The model lists, in the order the block must write them, every ring line that the ingress accepts and every reference row that a frame with ``TNR_EN`` writes, packed by the generator as the DRAM layout of the interface note gives it, and for every filtered frame the reference rows and bursts that its output rows need. For a frame that bypasses only because the frame before it turned bad, while its read buffer holds its ``WIDTH``, ``HEIGHT`` and base and no rise of ``ENABLE`` makes it the first after enable, the file lists the reads that it may have issued ahead and dropped (interface note, DRAM layout): the first eight bursts of its reads as a filtered frame, with its own ``DX`` and ``DY``, in order of output line. A line cut by an abort or a release is listed as partial, with only the bytes it received. ``Z`` marks a reset. The checker ``inu_tb_dram_check`` takes every AXI burst at the ports and compares it with that list:
+The model lists, in the order the block must write them, every ring line that the ingress accepts and every reference row that a frame with ``TNR_EN`` writes, packed by the generator as the DRAM layout of the interface note gives it, and for every filtered frame the reference rows and bursts that its output rows need. For a frame that bypasses only because the frame before it turned bad, while its read buffer holds its ``WIDTH``, ``HEIGHT`` and base and no rise of ``ENABLE`` makes it the first after enable, the file lists the reads that it may have issued ahead and dropped (interface note, DRAM layout): every read that it would make as a filtered frame, with its own ``DX`` and ``DY``, in order of output line, of which it may have issued any leading part. A line cut by an abort or a release is listed as partial, with only the bytes it received. ``Z`` marks a reset. The checker ``inu_tb_dram_check`` takes every AXI burst at the ports and compares it with that list:
 
 - Every ring address must be ``RING_BASE`` + 256 · (P_ring · s + b) with s below 128 and b below the line's bursts, P_ring computed by the checker from the build parameters. A line's bursts go to one slot in order from burst 0, and lines are written in the order they were accepted. A partial line may be written in part or not at all.
 - Every written byte of a line or row must equal the packed value, with its strobe high. Bytes past the line's last bit must have their strobe low, and the bits of a partly used byte past the last pixel must be 0.

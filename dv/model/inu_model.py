@@ -8,7 +8,6 @@ SHORT = 1
 BURST_BITS = 2048
 REF_BITS = 12
 LATE = "late"
-AHEAD_BURSTS = 8  # reads that a frame may issue ahead of its bypass
 
 
 class ModelError(Exception):
@@ -696,14 +695,13 @@ def ref_read_bursts(width, dx):
 
 
 def ahead_reads(width, height, dx, dy):
-    """The first bursts that a filtered frame reads, as (output line, row, burst) in read order."""
+    """Every burst that a filtered frame reads, as (output line, row, burst) in read order; a
+    frame that bypasses after reading ahead has read a leading part of them."""
     bursts = ref_read_bursts(width, dx)
     reads = []
     for y in range(height):
         row = int(px.cl(y + dy, height))
         for b in bursts:
-            if len(reads) == AHEAD_BURSTS:
-                return reads
             reads.append((y, row, b))
     return reads
 
