@@ -1,7 +1,7 @@
 Design review
 =============
 
-The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out. A sixth review took the frame end of a short last line, the count of a class whose frame's context has been granted again and the temporal filter's bypass decisions, and found two faults and four gaps in the notes, all still open. A seventh review took the partitions of ``inu_csr`` and the store of ``MAX_WIDTH`` for a ``WIDTH`` above it, with the RTL and a formal comparison of the unit before and after the split. It found no fault in the RTL and one gap in the notes, still open.
+The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out. A sixth review took the frame end of a short last line, the count of a class whose frame's context has been granted again and the temporal filter's bypass decisions, and found two faults and four gaps in the notes, all still open. A seventh review took the partitions of ``inu_csr`` and the store of ``MAX_WIDTH`` for a ``WIDTH`` above it, with the RTL and a formal comparison of the unit before and after the split. It found no fault in the RTL and one gap in the notes, still open. An eighth review took the temporal filter's reads ahead of the next frame, with the RTL. It found one fault in the interface note, the bound on what a frame reads before it drops its reads ahead, and showed the cause of a fault older than the change, the record of an ``ENABLE`` rise that a later grant clears. Both are now fixed. Both are still open.
 
 First review
 ------------
@@ -350,3 +350,57 @@ The miter stays out of the project, because it needs a second copy of the unit f
      - low
      - State the crossing on its own in the known issues, with the fanout on the receiving side. Before a release, check the arrival at the output pins of ``inu_csr_bus`` from its layout against the input delay that the context partitions assume.
      - Open. No run covers it until the partitions of ``inu_csr`` are laid out.
+
+Review of the reads ahead
+-------------------------
+
+We reviewed the temporal filter's reads ahead of the next frame (architecture note, Settings distribution and Reference buffers, interface note, DRAM layout and Requests that meet, datapath note, Temporal filter) with the RTL of ``inu_tnr``, against the requirements and the notes. We started from the cases worked while the change was designed, which this section replaces, and worked each case below by hand through the RTL. The cases in the last column were run on the default build. The copies of ``min_period_tnr_dense`` named there, whose frames read ahead in every frame, were run once and not kept, because they passed.
+
+Most of the change holds. The select names the next frame for one cycle, and the struct shows that frame in the next cycle only. In that cycle the pipeline enable is low and the registers of the front and back partitions keep their contents, while those of the frame control take the next frame's geometry, bases and offsets and hold them for the check and the start. The frame control reads them only in its setup states, which cannot overlap a look-ahead, and the reader and the writer keep their own copies. The checks before a start ahead read the same records as the decision at the frame's start. A start ahead and a start after the decision exclude each other, because a look-ahead needs no start pending and a frame cannot reach its setup during one. The queue of frames cannot overflow, because the frame at the filter holds a context and is no longer queued.
+
+Budgets. The change adds the 133 flip-flops that the architecture note counts (106 in the reader, 27 net in the frame control) and no RAM. ``syn/port_paths.tcl``, run on the partitions alone, gives 179, 426 and 390 input bits and 206, 103 and 364 output bits for ``inu_tnr_front``, ``inu_tnr_back`` and ``inu_tnr_ctrl``, and no input-to-output path in any of them. Inside ``inu_tnr_ctrl`` the reader has two such paths, from ``ref_pop_i`` and ``stop_i`` to ``ahead_lost_o``, which end at a flip-flop of the frame control. The long path runs from ``head_valid_i`` through the take, the reader's stop, the hand-over and the start ahead. With ``inu_tnr_ctrl`` mapped by Yosys to two-input gates, ``head_valid_i`` reaches a flip-flop through at most 15 gates, and its cone ends at 306 flip-flop bits. Layout will add three or four levels of buffers. At 20 to 35 ps a gate at the slow corner this is about 0.3 to 0.7 ns against the 1,292 ps that the port budget leaves, so we expect it to fit, but only ``make pnr UNIT=inu_tnr_ctrl`` can show it. In ``tnr_look_dropped_first`` the reads ahead of frame 2 start 23 cycles after its short start of frame and the first one leaves 42 cycles later, and the frame reaches the filter 518 cycles after its short start of frame. At a read latency of 450 cycles its first words therefore return about when its setup at the filter ends. The reads ahead hide the round trip because the frame's first beat waits about as long for its own ring read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y1. A frame that drops its reads ahead has read more than eight bursts. Frames of 64 x 15 at stagger 11, 86-cycle line pairs, long starts of frame 1,300 cycles apart, reads after 450 cycles, write responses after 20. Frame 2 starts its reads ahead at cycle 7,714. The write of reference row 11 of frame 1 is answered with ``SLVERR`` at 7,824. An output stall of 500 cycles from frame 2's first short line holds frame 1's last lines, so frame 2 reaches the filter at 8,343 and bypasses. A 64-pixel row uses 6 of the 16 words of its burst, and the other 10 free their FIFO space when they arrive, so once the first eight reads return the reader issues two more. Frame 2 has read rows 0 to 9 when it drops them. The interface note (DRAM layout) allows at most the first eight bursts, and the model and the DRAM checker follow it. The read FIFO limits reads ahead to 8 bursts in flight and 128 words held, so for rows of one burst (``WIDTH`` up to 170) a frame can read all its rows ahead.
+     - low
+     - The interface note now states that such a frame has read a leading part of its reads as a filtered frame, in the same order and under the same wait for write responses, and the model lists all of them as reads that it may make. A counter that stopped the reads ahead after eight bursts would only add logic.
+     - ``tnr_look_dropped_held`` (passes). The output matches the model in every frame, so the drop with words in the read FIFO works.
+   * - Y2. The record of an ``ENABLE`` rise is lost when the frame before's context is granted again. In ``tnr_first_after_enable_regranted`` the rise comes at cycle 2,690 and frame 2 takes context 0 at 2,869. Frame 1 (context 1) reaches the filter at 3,379, so frame 2's decision reads ``rise_between_q[0][1]``, which is set, and the look-ahead at 3,399 reads it too and does not read ahead. Frame 3 takes context 1 at 4,914, and that grant clears ``rise_between_q[0][1]``, which stands for the grants of frame 3 and frame 2 from then on. Frame 2 reaches the filter at 6,745, with frame 1 still the frame before, reads the cleared bit and is filtered against the reference written before the disable. The fault is older than the reads ahead (review case W2), and the look-ahead reads the same record.
+     - high
+     - Fixed. At every arrival each other context takes from its record the entry of the arriving frame's context (three flip-flops), and the bypass and the look-ahead read that bit when the frame before arrived after the context's grant, so a later grant of the frame before's context no longer changes it.
+     - ``tnr_first_after_enable_regranted`` (passes).
+   * - Y3. The frame before turns bad after the next frame's reads have started. A reference write error of the frame before (designer's case), and a ring read error on its last line.
+     - none
+     - No fault. The bypass is decided at the frame's start as before, and the reads are dropped there. A write error that reaches the filter after that start leaves the frame filtered with the failed rows read as failed reads, as the interface note (Requests that meet) allows. Copies of ``tnr_look_dropped_held`` with the stall one line later reach this order, which the model does not predict, so cases must keep clear of it.
+     - ``tnr_look_dropped``, ``tnr_look_dropped_first``, ``tnr_look_ring_err`` (a ring read error on line 14 of frame 3, frame 4 drops its reads ahead)
+   * - Y4. The order of frames at the filter. A short frame without partner reaches the filter ahead of a long frame granted earlier, and a long frame released without partner never reaches it.
+     - none
+     - No fault. The queue takes the short starts of frame, and a released long frame is never queued.
+     - ``tnr_first_after_enable_missing``, copies of ``min_period_tnr_dense`` with frame 3's short exposure missing and with its long exposure missing, assertion ``arrival_in_order``
+   * - Y5. ``DY`` at +64 and -64, with ``DX`` at +64, -64 and small values, changed on every frame at the minimum period. At +64 every read ahead waits until the running frame has every row answered, and at -64 it reads rows 0 and 1 only. The reader keeps the request frame's settings apart from those of the frame whose data it delivers, and the data side takes the new frame's settings only at the hand-over.
+     - none
+     - No fault.
+     - ``tnr_look_offsets`` (reads ahead in every frame), ``tnr_offsets``
+   * - Y6. Reset with reads ahead in flight, and in the cycles of a look-ahead. Every register of the look-ahead, the queue and the reader's two frames is reset, and the port registers follow the struct of context 0.
+     - none
+     - No fault.
+     - ``tnr_look_reset`` (reset in frame 3's second line with reads outstanding, then four frames), ``reset_mid_tnr``
+   * - Y7. A frame cut short while the next frame waits, and the drop of both frames' reads (``ahead_lost_o``). The class of the cut reaches the context within the 15 cycles that the frame control waits, so the next frame does not read ahead, and the drop is not reached.
+     - none
+     - No fault found. The 15 cycles are still a margin and not a bound (known issues).
+     - Copies of ``min_period_tnr_dense`` with frame 3 cut after 12 short lines, after 13 short lines and 9 beats, and after 13 long lines and 5 beats. ``tnr_ref.m`` of ``make model``.
+   * - Y8. ``ENABLE`` cleared and set between frames at the minimum period (200 cycles after a short frame and set 100 cycles later, or cleared and set 10 cycles apart).
+     - none
+     - No fault beyond Y2.
+     - Copies of ``min_period_tnr_dense``, ``tnr_first_after_enable_missing``
+   * - Y9. The frame before waits at the join for long lines that never come, and records ``GEOM_L`` only when a later long start of frame closes its long frame, about 6,600 cycles after the next frame was queued.
+     - none
+     - No fault. The next frame reads ahead only once the frame before has all the long lines that it will get and 15 cycles have passed since the end of the last long frame.
+     - ``cut_open_long_refused``

@@ -10,9 +10,7 @@ Targets
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 - ``.ci/run`` took 1,657 s on two cores while three layouts and ``make gls`` loaded the other cores. That is inside the aim of half an hour for the six targets, but ``make lint``, ``make elab`` and ``make test`` took 844 s together against their own aim of ten minutes, with 793 s in ``make test``. ``make mutants`` took 739 s. It has not been timed on an idle machine.
 
-- ``min_period_tnr_dense`` fails and is listed in ``dv/tests/known_issues.txt``. Frames of 64 x 15 at stagger 11 with 86-cycle line pairs, long starts of frame 1,300 cycles apart and the temporal filter on meet the context budget of the interface note (Configuration and shadowing), but they fall behind, and frame 15 is joined with its long exposure lost. The same frames with the filter off keep up, and so do ``min_period_tnr`` and the cases at 148, 92 and 76 pixels. The cause has not been pinned down. The four streams keep the memory 74% busy in that case, and the temporal filter still issues a frame's first reference read only once the frame's first beat has arrived, so every frame costs its beats plus one read round trip of about 520 cycles at 1 µs, while the ring reader now reads a frame during the end of the frame before. Hiding the filter's round trip needs the next frame announced to the filter before its first beat and reads that a bypassed frame may then drop, which changes the rule of the interface note that a bypassed frame reads nothing. A change that let the filter decide a frame while the frame before drains (about 45 cycles a frame, with a second copy of the blend table) did not make the case pass and was not taken.
-- Five of the cases at the shortest legal frame period with the memory at 75% fail and are listed in ``dv/tests/known_issues.txt`` (verification note, Frame period cases). Each frame leaves the output later after its long start of frame than the frame before, until a start of frame finds all three contexts held. In ``min_period_64x13_s10_l100`` and its ``_snr`` copy the frames need only 64% of the memory's peak, the hold grows from 2,386 cycles in frame 0 to 3,871 in frame 9, and the long start of frame of frame 11 (cycle 14,445) is the first one refused. ``ERR_CNT`` then counts 4 ``MISSING`` and no ``OVERFLOW``. ``min_period_76x16_s0_l86_snr`` (74.4% of the peak) loses frame 10 at both of its starts of frame (cycles 13,905 and 13,943), and a copy of the case that tells the model so matches every other frame, DRAM byte and counter. These three pass with the memory at 100%. In ``min_period_64x15_s12_l86`` and its ``_snr`` copy, at the 1,302-cycle period that the budget sets, the long start of frame of frame 6 (cycle 7,957) is the first one refused. ``ERR_CNT`` counts 8 ``MISSING`` and no ``OVERFLOW`` in the first, and both still fail with the memory at 100%, the first at frame 14 like ``min_period_tnr_dense``. The cause has not been found.
-
+- ``min_period_64x15_s12_l86`` and its ``_snr`` copy fail and are listed in ``dv/tests/known_issues.txt`` (verification note, Frame period cases). At the 1,302-cycle period that the context budget sets, their frames need 73.7% of the memory's peak, and the case gives the memory 75%. The memory's queues then grow until a frame falls behind and a ring line of its long exposure is lost (``ring line 157`` and ``ring line 145`` in the DRAM checker). Both pass with the memory at 100%, as do the three other cases at the shortest period that failed before the temporal filter read ahead. The requirements set the 75% figure at 4K60 line timing, where these frames do not apply, so this is a margin of the memory and not a hang, but the interface note allows the timing.
 Layout and gate-level check
 ---------------------------
 
@@ -42,6 +40,10 @@ Weaknesses
 - Whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context ``inu_csr`` grants to the next frame, which the notes do not state (design review, W3, open).
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
+- The reads ahead of the temporal filter (architecture note, Reference buffers) have not been through ``make synth``, ``make pnr``, ``make gls`` or ``make mutants``. The cell, flip-flop and port-bit counts and the layout results of ``inu_tnr`` and its partitions in the notes and the README were measured before them. The change adds 133 flip-flops to ``inu_tnr_ctrl``, five input bits (the frame events) to ``inu_tnr`` and ``inu_tnr_ctrl``, one output bit to ``inu_tnr_ctrl`` and one input bit to each of ``inu_tnr_front`` and ``inu_tnr_back``, all registered, and no RAM.
+- No case reaches the drop of reads ahead when the frame before ends with fewer lines than ``HEIGHT`` (``ahead_lost_o`` of ``inu_tnr_rd``). Such a frame is cut or has overflowed, and its class reaches the context bits within the 15 cycles that the frame control waits after the next frame's short start of frame or the end of a long frame, so the next frame does not read ahead. The 15 cycles are a margin chosen by hand, not a bound taken from the RTL of ``inu_rx`` and ``inu_csr``. Only ``tnr_ref.m`` of ``make model`` checks the drop.
+- The ``inu_tnr`` unit testbench sends each frame's short start of frame event right after its grant, a few cycles before the frame's first beat, so reads ahead seldom overlap a running frame there. The top-level cases run them, and the minimum-period cases start every read ahead.
+- No case injects a read error on reads ahead that are then dropped. The interface note (Requests that meet) records no class for them, and the RTL records ``REF_ERR`` only for a beat that the filter takes.
 - ``inu_tnr_ctrl`` keeps four failed reference rows per buffer. From the fifth failed row on, every later row of that buffer counts as failed, which the notes do not state and no case reaches.
 - ``tnr_bad_after_wresp`` reaches the filter's decision as the fault report describes, but its end of frame of frame 1 is first offered before the line past ``HEIGHT`` arrives, so that beat's error bit is 0 and ``GEOM_S`` is checked through ``ERR_CNT`` and ``IRQ_STATUS`` instead of ``FRAME_STATUS``.
 - The top-level testbench leaves the ``irq_o`` pin unread. Interrupts are checked only through ``IRQ_STATUS``, read at the end of each case, and in the ``inu_csr`` unit testbench.
@@ -63,7 +65,7 @@ Weaknesses
 - Between the ends of the build parameter ranges only one build, (2686, 13, 37), is run, by ``make lint``, ``make elab``, the macro tilings and three top-level cases. No other unit testbench runs it.
 - The rule that every line buffer holds companded values is met in this reading: the short FIFO holds the sensor's own codes before linearization, the spatial filter's rows hold 12-bit companded codes, and the merge's ghost rows hold an 8-bit metric, which is smaller than a code. No test checks it beyond the storage widths that ``make synth`` reports.
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (model check note, What the models leave out).
-- The DRAM layout checker matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
+- The DRAM layout checker matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. The reads that a frame drops when it bypasses after reading ahead are matched against that frame's reads as a filtered frame in order of output line, but only after the filtered frames, so in ``tnr_look_dropped``, where frame 6 reads the same rows of the same buffer, they are booked to frame 6 and their order is not checked. The checker does not check that reads ahead wait for the write responses of the rows they read. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in the ``inu_csr`` unit testbench, because the short FIFO level is not visible at the ports. Arbitration by least slack has no simulation check, because the ports show only the granted request, and only the ``inu_mem`` proof covers it.
 - ``stats_settings_b2b`` cannot show at the ports whether the next frame's first beat reaches the statistics tap within six cycles of the previous end of frame, the window of review case U5. On the RTL before the settings change the closest frames leave the output 44 cycles apart, and a frame with a long exposure follows at least 350 cycles after the frame before, which is close to one ring read latency of the case. These figures were not measured on the current RTL (design review, Review of the settings distribution, U5).
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
