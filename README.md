@@ -122,12 +122,12 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | Unit or partition | Attempt | RTL | Cells | Utilization | Setup WC / BC | Hold WC / BC | Recovery WC / removal BC | Nets unrouted | DRC | Hours, peak GB | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | inu_rx | 1 | present | 16,543 | 32% | +432.4 / +876.9 | +25.6 / +10.3 | +935.9 / +27.0 | 0 of 17,978 | 0 | 0.91, 5.7 | met |
-| inu_stg | 2 | present | 23,017 | 26% | +127.4 / +276.9 | +20.2 / +1.7 | +659.7 / +6.5 | 0 of 25,018 | 0 | 1.29, 12.9 | met |
+| inu_stg | 2 | present | 23,017 | 26% | +127.4 / +276.9 | +20.2 / +1.7 | +659.7 / +6.5 | 0 of 25,018 | 0 | 0.90, 12.9 | met |
 | inu_mem | 1 | present | 3,333 | 53% | +103.5 / +263.9 | +20.2 / +6.9 | +1,043.6 / +15.4 | 0 of 4,088 | 0 | 0.20, 1.8 | met |
 | inu_mrg | 1 | present | 35,823 | 42% | +460.2 / +996.8 | +87.0 / +25.0 | +1,047.5 / +44.2 | 0 of 36,287 | 0 | 0.81, 11.2 | met |
 | inu_stat | 1 | present | 12,850 | 42% | +203.8 / +312.8 | +31.2 / +10.9 | +793.1 / +29.4 | 0 of 14,740 | 0 | 1.37, 5.8 | met |
 | inu_csr_bus | 1 | present | 16,443 | 43% | +47.3 / +238.3 | +29.4 / +10.0 | +712.3 / +11.2 | 0 of 18,837 | 0 | 0.57, 5.5 | met |
-| inu_csr_sets_filter | 1 | present | 19,393 | 28% | +501.2 / +865.0 | +26.1 / +6.5 | +742.3 / +30.9 | 0 of 22,685 | 0 | 1.30, 7.6 | met |
+| inu_csr_sets_filter | 1 | present | 19,393 | 28% | +501.2 / +865.0 | +26.1 / +6.5 | +742.3 / +30.9 | 0 of 22,685 | 0 | 0.63, 7.6 | met |
 | inu_csr_sets_input | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
 | inu_snr_front | 1 | present | 30,838 | 41% | +455.8 / +887.3 | +16.3 / +9.5 | +906.3 / +30.9 | 0 of 31,804 | 0 | 1.51, 12.3 | met |
 | inu_snr_range | 1 | present | 22,487 | 41% | +162.4 / +742.8 | +41.6 / +15.7 | +1,155.1 / +35.7 | 0 of 22,796 | 0 | 0.90, 6.7 | met |
