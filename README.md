@@ -128,7 +128,7 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | inu_stat | 1 | present | 12,850 | 42% | +203.8 / +312.8 | +31.2 / +10.9 | +793.1 / +29.4 | 0 of 14,740 | 0 | 1.37, 5.8 | met |
 | inu_csr_bus | 1 | present | 16,443 | 43% | +47.3 / +238.3 | +29.4 / +10.0 | +712.3 / +11.2 | 0 of 18,837 | 0 | 0.57, 5.5 | met |
 | inu_csr_sets_filter | 1 | present | 19,393 | 28% | +501.2 / +865.0 | +26.1 / +6.5 | +742.3 / +30.9 | 0 of 22,685 | 0 | 0.63, 7.6 | met |
-| inu_csr_sets_input | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_csr_sets_input | 1 | present | 24,236 | 28% | +484.5 / +852.4 | +20.3 / +7.7 | +685.2 / +17.0 | 0 of 28,463 | 0 | 0.81, 9.5 | met |
 | inu_snr_front | 1 | present | 30,838 | 41% | +455.8 / +887.3 | +16.3 / +9.5 | +906.3 / +30.9 | 0 of 31,804 | 0 | 1.51, 12.3 | met |
 | inu_snr_range | 1 | present | 22,487 | 41% | +162.4 / +742.8 | +41.6 / +15.7 | +1,155.1 / +35.7 | 0 of 22,796 | 0 | 0.90, 6.7 | met |
 | inu_snr_mean | 1 | present | 33,381 | 41% | +483.3 / +859.2 | +39.1 / +14.2 | +1,094.8 / +20.8 | 0 of 33,763 | 0 | 0.89, 9.2 | met |
