@@ -29,9 +29,9 @@ Area
 
 The block goes into a SoC where SRAM is the largest cost, so these units are listed because their logic area is out of proportion to their job (figures from ``make synth``, standard cells only).
 
-- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,179 flip-flops, 54,837 cells and 7,120 µm² or 18% of the standard-cell area. Its partitions added 11 flip-flops net (architecture note, Partitions), and ``make synth`` has not been run on them. Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
-- ``inu_tnr`` takes 11,198 µm² (28%) with 11,816 flip-flops, now in three partitions for layout. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
-- ``inu_snr`` takes 10,826 µm² and 86,607 cells, now in three partitions for layout. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
+- ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,190 flip-flops, 54,445 cells and 7,098 µm² or 17% of the standard-cell area. Its partitions added 11 flip-flops net (architecture note, Partitions). Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
+- ``inu_tnr`` takes 11,322 µm² (28%) with 11,952 flip-flops, now in three partitions for layout. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
+- ``inu_snr`` takes 10,745 µm² and 85,976 cells, now in three partitions for layout. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
 
 Weaknesses
 ----------
