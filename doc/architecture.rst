@@ -299,15 +299,15 @@ The weight table starts on the cycle that the frame's first beat is taken, as be
      - Cells
    * - ``inu_tnr_front``
      - Input FIFO, reference-domain compander C_R(x) and expansion E_R(cr) of both pixels with their delay lines, blend stages 1 and 2, the compander set of the read buffer
-     - 34,504
+     - 34,152
    * - ``inu_tnr_back``
      - Blend stages 3 to 11, current compander C(y) of both pixels, output FIFO, the current compander and scale settings
-     - 26,087
+     - 26,425
    * - ``inu_tnr_ctrl``
      - Frame control, order of frames, settings select and look-ahead, reference-buffer records, error and done events, reader ``inu_tnr_rd``, writer ``inu_tnr_wr``
-     - 20,512
+     - 21,417
 
-The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``. In ``make synth`` the partitions have 178, 425 and 385 input bits and 206, 103 and 363 output bits in the order of the table, and no input-to-output path. The blend pipeline still moves as one, under the enable formed from the output FIFO's level, the writer's room flag and the look-ahead flag of the frame control. All three are flip-flops, and each partition forms its own copy of the enable from them, so only these registers cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
+The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``. In ``make synth`` the partitions have 179, 426 and 390 input bits and 206, 103 and 364 output bits in the order of the table, and no input-to-output path. The blend pipeline still moves as one, under the enable formed from the output FIFO's level, the writer's room flag and the look-ahead flag of the frame control. All three are flip-flops, and each partition forms its own copy of the enable from them, so only these registers cross a cut and every copy fans out inside its partition. For the same reason the frame control sends the front an offer (a frame is running and its reference pair is ready), and both sides form the take from it, and the back sends the writer a pending code that the frame control qualifies with its own enable. No output of a partition then depends on one of its inputs.
 
 Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flops. The front gets the input FIFO, because the compander's first multiply must start at a flop, and it registers the compander set of the read buffer from the record that the frame control selects at the frame's setup. Each setting that feeds arithmetic is registered in the partition that computes with it. The cut between front and back sits after stage 2, whose slope product leaves a register, so the back's first stage is only a clamp. The cuts add no cycle, and the latencies of the filter are those of the unit before the cut.
 
@@ -318,22 +318,26 @@ Every other signal across a cut leaves a flip-flop or a multiplexer of flip-flop
 
    * - Partition
      - Contents
+     - Cells
      - Input bits
      - Output bits
    * - ``inu_csr_bus``
      - APB sequencer and response, pending set with its read view and write (``inu_csr_cfg``), ``inu_csr_ctx`` (allocation, holds, error bits), ``inu_csr_regs``, ``inu_csr_div``, the alloc fields of the newest context
+     - 16,622
      - 193
      - 2,082
    * - ``inu_csr_sets_filter``
      - Three contexts of the fields of ``inu_stg``, ``inu_mrg`` (both selects), ``inu_tnr``, ``inu_snr`` and ``inu_stat``, 851 bits each, the newest-context pointer and the six selects of these consumers
+     - 18,142
      - 870
      - 973
    * - ``inu_csr_sets_input``
      - Three contexts of the conditioning fields of ``inu_rx``, 1,098 bits each, the newest-context pointer and the conditioning select
+     - 22,837
      - 1,107
      - 1,098
 
-The port bits are those that ``syn/port_paths.tcl`` counts, and the partitions have not yet been laid out. Each context partition holds only the fields of its own consumers, and consumers that share fields share a partition: width and height (``inu_stg``, ``inu_mrg``, ``inu_tnr``), the compander and noise-scale fields (``inu_tnr``, ``inu_snr``) and ``GREEN_ODD`` (``inu_snr``, ``inu_stat``). No field is held in both. The conditioning fields alone outweigh all the others, so they take a partition of their own. Generic synthesis of each partition alone in Yosys (``synth -flatten``) gives 9,164, 12,429 and 15,384 cells, against 33,061 for the unit, so the largest partition has 47% of the unit's cells.
+The cell counts are from the synthesis step of ``make pnr UNIT=<partition>``, and the port bits are those that ``syn/port_paths.tcl`` counts. Each context partition holds only the fields of its own consumers, and consumers that share fields share a partition: width and height (``inu_stg``, ``inu_mrg``, ``inu_tnr``), the compander and noise-scale fields (``inu_tnr``, ``inu_snr``) and ``GREEN_ODD`` (``inu_snr``, ``inu_stat``). No field is held in both. The conditioning fields alone outweigh all the others, so they take a partition of their own. Generic synthesis of each partition alone in Yosys (``synth -flatten``) gives 9,164, 12,429 and 15,384 cells, against 33,061 for the unit, so the largest partition has 47% of the unit's cells.
 
 The pending fields reach the context partitions as packed structs of the package (``inu_filter_set_t`` and ``inu_cond_cfg_t``), so no partition has an input pin that it does not read. Every signal across a cut leaves a flip-flop of ``inu_csr_bus`` (the pending fields and ``APPLY``), except the allocation index and its ok, which are logic of the hold flip-flops. Each context partition forms the grant from ``ctx_alloc_i`` and these two, copies the pending fields or its newest context into the granted context as before, and registers the selects of its consumers. No output of a context partition therefore depends on one of its inputs, and the unit is cycle for cycle what it was as one module.
 
