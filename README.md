@@ -133,7 +133,7 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | inu_snr_range | 1 | present | 22,487 | 41% | +162.4 / +742.8 | +41.6 / +15.7 | +1,155.1 / +35.7 | 0 of 22,796 | 0 | 0.90, 6.7 | met |
 | inu_snr_mean | 1 | present | 33,381 | 41% | +483.3 / +859.2 | +39.1 / +14.2 | +1,094.8 / +20.8 | 0 of 33,763 | 0 | 0.89, 9.2 | met |
 | inu_tnr_front | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
-| inu_tnr_back | 1 | present | 25,935 | 42% | +151.3 / +669.8 | +9.0 / +4.8 | +1,119.8 / +26.3 | 0 of 26,182 | 0 | 1.15, 8.2 | met |
+| inu_tnr_back | 1 | present | 26,256 | 42% | +283.0 / +691.8 | +32.4 / +13.2 | +1,147.5 / +13.2 | 0 of 26,507 | 0 | 0.73, 8.0 | met |
 | inu_tnr_ctrl | 1 | present | 22,670 | 44% | +468.0 / +892.9 | +12.5 / +5.9 | +824.8 / +10.7 | 0 of 24,517 | 0 | 1.47, 7.7 | met |
 
 Every row that met has every net routed and no DRC violation. The runs ran two to four at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each, started so that the sum of their expected peaks of detailed routing stayed below about 20 GB. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 32% to 42% utilization. `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the partitions of `inu_csr` have not been laid out with the present constraints, because the time and memory given to the runs did not reach them (Known issues). Earlier runs gave `inu_stg` over 14 GB in detailed routing at 25% utilization, so it must have the machine to itself, and `inu_csr` 17 GB at 44% as one top, which is why it is now partitioned.
