@@ -40,7 +40,6 @@ Weaknesses
 - Whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context ``inu_csr`` grants to the next frame, which the notes do not state (design review, W3, open).
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
-- The reads ahead of the temporal filter (architecture note, Reference buffers) have not been through ``make synth``, ``make pnr``, ``make gls`` or ``make mutants``. The cell, flip-flop and port-bit counts and the layout results of ``inu_tnr`` and its partitions in the notes and the README were measured before them. The change adds 133 flip-flops to ``inu_tnr_ctrl``, five input bits (the frame events) to ``inu_tnr`` and ``inu_tnr_ctrl``, one output bit to ``inu_tnr_ctrl`` and one input bit to each of ``inu_tnr_front`` and ``inu_tnr_back``, all registered, and no RAM.
 - No case reaches the drop of reads ahead when the frame before ends with fewer lines than ``HEIGHT`` (``ahead_lost_o`` of ``inu_tnr_rd``). Such a frame is cut or has overflowed, and its class reaches the context bits within the 15 cycles that the frame control waits after the next frame's short start of frame or the end of a long frame, so the next frame does not read ahead. The 15 cycles are a margin chosen by hand, not a bound taken from the RTL of ``inu_rx`` and ``inu_csr``. Only ``tnr_ref.m`` of ``make model`` checks the drop.
 - The ``inu_tnr`` unit testbench sends each frame's short start of frame event right after its grant, a few cycles before the frame's first beat, so reads ahead seldom overlap a running frame there. The top-level cases run them, and the minimum-period cases start every read ahead.
 - No case injects a read error on reads ahead that are then dropped. The interface note (Requests that meet) records no class for them, and the RTL records ``REF_ERR`` only for a beat that the filter takes.

@@ -422,7 +422,7 @@ Each fault of the design review names the run that must cover it.
      - met at the top. The ``inu_rx`` unit test does not run the sequence
    * - U7. The context hold budget has no margin at the 1,300-cycle minimum period.
      - ``ctx_stall_limit``, ``ctx_stall_past``, ``min_period_tnr``, ``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76`` (frames with the temporal filter on at a period inside the budget, none refused), ``min_period_tnr_dense``, and the 18 cases at the shortest legal period with the memory at 75% (verification note, Frame period cases).
-     - partly. ``min_period_tnr_dense`` (64-pixel lines at 86 cycles a line pair) falls behind, and so do five of the 18 cases with the memory at 75%, all known issues
+     - partly. ``min_period_64x15_s12_l86`` and its ``_snr`` copy (64-pixel lines at 86 cycles a line pair, 73.7% of the memory's peak) fall behind with the memory at 75% and pass at 100%, known issues
    * - U8. A consumer takes the first beat before the select register of ``inu_csr`` names its context.
      - ``regs_b2b`` and the select assertions of each consumer.
      - met. The ``inu_rx`` conditioning has no such assertion
