@@ -65,7 +65,7 @@ Weaknesses
 - Between the ends of the build parameter ranges only one build, (2686, 13, 37), is run, by ``make lint``, ``make elab``, the macro tilings and three top-level cases. No other unit testbench runs it.
 - The rule that every line buffer holds companded values is met in this reading: the short FIFO holds the sensor's own codes before linearization, the spatial filter's rows hold 12-bit companded codes, and the merge's ghost rows hold an 8-bit metric, which is smaller than a code. No test checks it beyond the storage widths that ``make synth`` reports.
 - The cycle-level model of the ring reader (``make model``) runs at two slots and two lines of two bursts. It leaves out write and read errors, the fetch and unpack stages and frame events in the cycle of a long beat, and its progress check is one fixed drain policy (model check note, What the models leave out).
-- The DRAM layout checker matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. The reads that a frame drops when it bypasses after reading ahead are matched against that frame's reads as a filtered frame in order of output line, but only after the filtered frames, so in ``tnr_look_dropped``, where frame 6 reads the same rows of the same buffer, they are booked to frame 6 and their order is not checked. The checker does not check that reads ahead wait for the write responses of the rows they read. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds.
+- The DRAM layout checker matches a reference read against every filtered frame since reset, not the frame in progress, so a stray read of a bypassed frame passes if another frame reads the same row of the same buffer. The reads that a frame drops when it bypasses after reading ahead are matched against that frame's reads as a filtered frame in order of output line, but only after the filtered frames, so in ``tnr_look_dropped``, where frame 6 reads the same rows of the same buffer, they are booked to frame 6 and their order is not checked. The checker does not check that reads ahead wait for the write responses of the rows they read. For a ring line cut by an abort or a release only the bytes it received are compared, because the interface note does not state what the rest of that burst holds. When two bypassed frames drop reads ahead of the same buffer, a read of the later frame that matches the next line of the earlier frame's list is booked to the earlier frame, and a later read can then match no list. ``tnr_look_dropped_twice`` fails this way, and 71 cases of the reads-ahead campaign did. In each of them the reads fit the lists when they are booked frame by frame in the order of the frames at the filter (verification note, Stress runs). A sound check needs to know which frame each read belongs to, or to search the bookings that keep the frames in their order at the filter, as the campaign did.
 - A write of ``SFIFO_PEAK`` in the cycle of a new peak is checked only in the ``inu_csr`` unit testbench, because the short FIFO level is not visible at the ports. Arbitration by least slack has no simulation check, because the ports show only the granted request, and only the ``inu_mem`` proof covers it.
 - ``stats_settings_b2b`` cannot show at the ports whether the next frame's first beat reaches the statistics tap within six cycles of the previous end of frame, the window of review case U5. On the RTL before the settings change the closest frames leave the output 44 cycles apart, and a frame with a long exposure follows at least 350 cycles after the frame before, which is close to one ring read latency of the case. These figures were not measured on the current RTL (design review, Review of the settings distribution, U5).
 - The ``inu_mem`` arbitration proof takes each client's slack as given, and no test compares a client's slack with its FIFO or buffer level.
@@ -75,9 +75,18 @@ Weaknesses
 - The model has no timing, so a case names the point where the join has finished a short frame that ended early (``join_end``) and polls there until that frame has left. Where a case names none, the model writes every long line of that frame to the ring, which holds only when the long frame ends first. That is so in every overflow case, because a short frame whose rest was dropped ends only at the next short start of frame, which legal traffic sends after the next long start of frame. No case sends a short start of frame while the long frame of a short frame whose rest was dropped still arrives, so the discard of the later long lines is run only through a frame cut short (``cut_long_lead``, and ``enable_clear_cut_lead``, where the start of frame that cuts it arrives while ``ENABLE`` is clear).
 - The spatial filter's weight table is ready 51 cycles after a frame's first beat is taken and first read 74 cycles after it at the smallest ``WIDTH`` of 64. Nothing stops firmware from programming a ``WIDTH`` below 42, and the first windows of such a frame would read a partly built table. Only the assertion ``table_ready_at_use`` of ``inu_snr_wgt`` would show it, and no test runs such a width. Any ``WIDTH`` below 64 is already outside the range of the register map, and no test checks the promise of the interface note for fields outside their range (never a hang, a lost beat or a broken frame structure).
 - The mutants are drawn from every RTL line outside comments, declarations, directives and assertions, which includes the simulation-only code under the ``SYNTHESIS`` guard. Row 8 is such a line.
-- The case generator counts an injected ring error (``ring_werr``, ``ring_rerr``) from the burst after its command. When the frame before is a long frame cut without a partner, the burst closed by the release is counted too, and the error lands one line early. Only random cases outside the suite hit this.
+- The case generator counts an injected memory error from the burst after its command, which it writes before a start of frame of the frame that the error is meant for. Traffic of the frame before that the interface note places after that start of frame is counted too, and the error lands on it or one burst early. The block follows the note in each case below, which fail and stay in the suite (verification note, Stress runs):
+
+  - ``ring_werr_after_cut_long``: the long frame before is cut without a partner in the middle of a line, and the release by the next long start of frame closes that line's last burst and writes it after the command.
+  - ``ref_werr_after_cut_short``: the short frame before is cut at a line end, and its last reference row is written after the short start of frame that cuts it, so the frame after the one named is expected to bypass and does not.
+  - ``ring_rerr_after_cut_short``: the short frame before is cut in the middle of a line, and the second burst of that ring line, which the padded beats need, is read after the command.
+
+  The model has no timing, so the generator cannot tell how much of that traffic is left. Cases must not put such an error on the frame right after a cut frame.
+
+- The testbench memory keeps an armed read or write error (``M rerr``, ``M werr``) over a reset. When the reset cuts the frame that the error was meant for before the burst that it names, the error hits a burst of a later frame, which the model does not expect. ``ring_rerr_before_reset`` fails this way, and the case passes without the reset. The memory should drop its armed errors at a reset, as the block forgets the bursts in flight.
 - The context budget of the interface note (Configuration and shadowing) is an upper bound, and output stalls between its limit and the stall of ``ctx_stall_past`` may or may not lose a frame, depending on latency. No case runs them (verification note, Context budget cases).
 - Starts of frame that find no free context cut a short frame in ``cut_no_context`` and ``cut_no_context_mixed``, a long frame with a partner in ``cut_no_context_long`` and an open long frame in ``cut_open_long_refused``. No case of the suite has an ``APPLY`` pending when a start of frame is refused; only random cases of the frame start and end campaign ran that (verification note, Stress runs).
+- The context budget of the interface note (Configuration and shadowing) leaves out the wait of a frame's first reference reads for the frame before. A read of row r waits for the write responses of rows 0 to r of the frame that wrote the buffer (Requests that meet), so with a ``DY`` that sends the first output rows to the last reference rows, such as 64 on 8-line frames, a frame's filtering starts only after the frame before has had the write responses of all its rows and the first read has returned. In ``tnr_offset_bottom_min_period`` (172 x 8 frames at stagger 1, 172-cycle line pairs, the shortest period of 1,376 cycles, 1 µs for reads and write responses, the memory at 100%) the end of frame leaves 2,432, 2,959, 3,496 and 4,001 cycles after its long start of frame in frames 0 to 3, and the long start of frame of frame 6 finds every context held, although the budget gives 3,292 against 4,128 cycles. With ``DY`` of 0 the same frames leave 2,430 to 2,520 cycles after it. The filter needs about 950 cycles of that wait and 688 cycles for the beats of a frame, more than the period, so no design that follows the read rule and filters one beat a cycle can keep up there. The campaign found it with ``DY`` of 8 and the memory at 88%. Whether the note should add the wait to the budget or bound ``DY`` at short periods is open.
 - The context budget of the interface note counts one context a frame period. A frame without a long exposure takes a context of its own, and a long frame cut in the middle of a line holds its context, and those of the short frames queued behind it, until the next long start of frame. Traffic with a few such frames in a row loses frames with short stalls or none, which 66 random cases of the frame start and end campaign did (verification note, Stress runs). The model follows such a loss only where the case names it.
 - ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.
 - Test fault 1 of the ring message model (a skipped bad line 0, then a frame cut while line 1 is half read) has no test of its own. ``cut_half_read`` of the ``inu_stg`` unit testbench cuts a frame while a line is half read, but skips no bad line before it (model check note, Counterexamples).
