@@ -302,6 +302,27 @@ No departure of the block from the interface note was found, and nothing hung. 7
 
 We ran 70 of these cases on a copy of the block from before the change. The 42 in which a discarded start of frame cut a short frame timed out at that poll, and the other 28 passed. ``enable_clear_cut_dense``, ``cut_no_context_mixed`` and ``cut_open_long_refused`` come from the campaign. The first two time out on that copy, and ``cut_open_long_refused``, in which a refused long start of frame ends a long frame left open behind two frames without a long exposure, passes on both.
 
+The reads-ahead campaign ran on the block in which the temporal filter reads the next frame's reference ahead, takes the order of frames from the short starts of frame and drops the reads ahead of a frame that bypasses after all. It ran 7,927 random cases on the default build in about 62 minutes on two cores, with the seed and settings of each recorded and the script not committed. The seeds were 100,000 to 102,015 for a mix of every event below, and 200,000 to 200,110 and 210,000 to 215,799 for a mix that keeps to or near the shortest period with the temporal filter on in every frame and puts most ring read errors on the last line of a frame, where the next frame may already have started its reads ahead. The second of these also favours staggers of 0 to 2, write responses after 250 to 450 cycles and output stalls in the first lines of a frame, which hold the frame before at the filter. Every case had 6 to 11 frames of 64 to 256 pixels and 8 to 16 lines at stagger 0 to ``HEIGHT`` - 3, on line timing with overlapped frames, at a period from the shortest that ``period.py`` gives to about twice that. Reads took 450 cycles, write responses 20 to 450, and the memory gave 75 to 100% of its peak. The load of a frame over its period was kept below 85% of the memory's setting at the start of the case. The temporal filter was on in most frames and the spatial filter on and off. Nearly every frame wrote new ``DX`` and ``DY`` values (27,130 of them at 64 or -64) and ``BLEND_LUT``, and some moved a reference base or changed ``WIDTH``. Between and inside the frames the cases did the following:
+
+- They cleared ``ENABLE`` before a long start of frame, between the two starts of frame or inside a long line, and set it again before either start of frame of a later frame.
+- They injected write and read errors on the reference and the ring.
+- They held the output for up to 500 cycles, within the context budget.
+- They cut frames short in either exposure, left out long or short frames and reset the block inside a short line.
+
+In all, the cases sent 57,638 output frames in 244 M cycles. From seed 101,384 on the runs counted the reference reads. In 1,318 of the 6,458 passing cases counted, with no reset or cut, the frames issued more reference reads than the filtered frames need, so at least one frame read ahead and dropped what it had read.
+
+No departure of the block from the interface note was found, and nothing hung. 106 cases failed:
+
+- In 71, the DRAM layout checker could not place a reference read. Two bypassed frames had read ahead of the same buffer and dropped the reads, and the checker booked a read of the later frame to the list of the earlier one. We ran each of them again with every reference read printed, and every read fitted when the reads were booked frame by frame in the order of the frames at the filter, each bypassed frame taking a leading part of its own list in line order. ``tnr_look_dropped_twice`` is the shortest of them.
+- In 18, the case generator armed a ring or reference error before a start of frame that ended the frame before, and the error hit traffic of that frame that the interface note places after the start of frame. Each write error passed once it was moved one burst later and each read error once it was left out, and one case also needed a refused start of frame named as in the item below. In that case the refused long start of frame left its pending ``APPLY`` for a later start of frame, as the interface note states. ``ring_werr_after_cut_long``, ``ref_werr_after_cut_short`` and ``ring_rerr_after_cut_short`` come from them.
+- In 5, a reset cut the frame that a ring read error was armed for, and the testbench memory kept the error over the reset (``ring_rerr_before_reset``).
+- In 4, starts of frame were refused for want of a context after frames without a long exposure and long frames cut short, as in the frame start and end campaign. Each passed once the case named the refused start of frame.
+- In 6, the case itself was wrong. It wrote the next settings right after a reset and then cleared ``ENABLE`` before the next start of frame, so the poll for ``APPLY`` timed out.
+- In 1, the memory gave 78% of its peak to 68-pixel lines that need 94% of it within a line, and the case passed with the memory at 100%. The load check of the script looked only at the period.
+- In 1, frames were lost although the context budget holds. With ``DY`` of 8 on 8-line frames every output row reads the last reference rows, which a frame may read only after the frame before has had all its write responses, so the output fell further behind in every frame. ``tnr_offset_bottom_min_period`` runs it at ``DY`` 64 with the memory at 100% (known issues, Weaknesses).
+
+The six cases named above fail and are listed in ``dv/tests/known_issues.txt``. Two earlier runs, with 184 cases in all, were stopped to fix the script, which had armed read errors for frames that then bypassed and read nothing, and had cleared ``ENABLE`` in a short line that came after the next long start of frame.
+
 Macro tilings
 -------------
 
