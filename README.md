@@ -132,7 +132,7 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | inu_snr_front | 1 | present | 30,838 | 41% | +455.8 / +887.3 | +16.3 / +9.5 | +906.3 / +30.9 | 0 of 31,804 | 0 | 1.51, 12.3 | met |
 | inu_snr_range | 1 | present | 22,487 | 41% | +162.4 / +742.8 | +41.6 / +15.7 | +1,155.1 / +35.7 | 0 of 22,796 | 0 | 0.90, 6.7 | met |
 | inu_snr_mean | 1 | present | 33,381 | 41% | +483.3 / +859.2 | +39.1 / +14.2 | +1,094.8 / +20.8 | 0 of 33,763 | 0 | 0.89, 9.2 | met |
-| inu_tnr_front | none | present | | | | | | not run | | | not run with the present constraints (Known issues) |
+| inu_tnr_front | 1 | present | 33,876 | 41% | +365.1 / +802.8 | +29.4 / +10.6 | +1,167.3 / +22.3 | 0 of 33,863 | 0 | 0.88, 10.6 | met |
 | inu_tnr_back | 1 | present | 26,256 | 42% | +283.0 / +691.8 | +32.4 / +13.2 | +1,147.5 / +13.2 | 0 of 26,507 | 0 | 0.73, 8.0 | met |
 | inu_tnr_ctrl | 1 | present | 22,670 | 44% | +468.0 / +892.9 | +12.5 / +5.9 | +824.8 / +10.7 | 0 of 24,517 | 0 | 1.47, 7.7 | met |
 
