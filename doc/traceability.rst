@@ -292,7 +292,7 @@ Sign-off
    * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
      - Test plan: Code coverage
      - ``make coverage``, which fails below 90% or on a missed cover point. ``dv/coverage_waivers.txt`` holds no waiver.
-     - 98.7% lines, 99.4% branches, 19 of 19 cover points, 22 of 22 RTL cover statements (``make coverage``)
+     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 25 of 25 RTL cover statements (``make coverage``)
      - met
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification

@@ -58,7 +58,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 28 minutes on two cores (1,657 s by its steps, `env HOME=<empty folder> CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present RTL, while three layouts and `make gls` loaded the other cores): lint 26 s, elab 25 s, test 793 s, coverage 5 s, formal 69 s, mutants 739 s, and it ended with `191 passed, 0 failed`, with one expected failure (`min_period_tnr_dense`, Known issues). It has not been timed on an idle machine.
+`.ci/run` took 18 minutes on two cores (1,063 s, `env HOME=<empty folder> CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present RTL, while two layouts loaded the other cores): lint 20 s, elab 17 s, test 533 s, coverage 3 s, formal 32 s, mutants 453 s, and it ended with `216 passed, 0 failed`, with two expected failures (`min_period_64x15_s12_l86` and its `_snr` copy, Known issues). Six reduced cases of a random campaign were added to the suite after that run. They are expected failures too (Known issues), and were run alone on the same RTL with that outcome. It has not been timed on an idle machine.
 
 ## Measured results
 
@@ -80,7 +80,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl`; `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the three partitions of `inu_csr` not yet run with the present constraints (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 26 s, run 74 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,766 cycles, 512 of 512 output beats compared with the reference model, 196 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 28 s, run 670 s) | `make gls` |
-| Line and branch coverage of the RTL | 90% | 98.7% lines, 99.4% branches, 19 of 19 cover points of the test plan, 22 of 22 RTL cover statements | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 25 of 25 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, nine deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
