@@ -14,9 +14,8 @@ Targets
 Layout and gate-level check
 ---------------------------
 
-The layout runs unit by unit, and partition by partition for ``inu_snr``, ``inu_tnr`` and ``inu_csr``, each as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). The runs are in the README (Layout), and release 1.0 is not declared because of the first item below.
+The layout runs unit by unit, and partition by partition for ``inu_snr``, ``inu_tnr`` and ``inu_csr``, each as its own top from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make pnr UNIT=...``). The runs are in the README (Layout). Every unit and partition meets every layout criterion with the present constraints on the present RTL.
 
-- ``inu_stg``, ``inu_mrg``, ``inu_snr_mean``, ``inu_tnr_front`` and the three partitions of ``inu_csr`` have no layout with the present constraints, whose minimum port delays now make the two sides of a unit boundary add up. Every layout had to be run again with them, and the time and memory given to the runs reached only the other units and partitions. None of the missing ones has had an attempt with these constraints. ``inu_mrg``, ``inu_snr_mean`` and ``inu_tnr_front`` met every criterion with the earlier constraints on the present RTL. ``inu_stg`` (its ring reader now reads ahead of the join) and ``inu_csr`` were never laid out whole on their present RTL. Earlier runs took over 14 GB in detailed routing for ``inu_stg`` at 25% utilization, and 17 GB for ``inu_csr`` at 44%, where two attempts did not finish detailed routing (13,889 violations after the first pass). ``inu_csr`` is therefore now laid out as three partitions (architecture note, Partitions), of which the two that hold the contexts and selects keep 25% and density 0.40. None of the three has been laid out yet.
 - A unit laid out as partitions is never routed whole, so the wires between its partitions are timed only by ``make synth``, on the whole top before placement. Each partition meets its port budgets, and every signal between partitions leaves a register except the input ready of ``inu_snr``, which crosses from ``inu_snr_front`` into the table counter of ``inu_snr_mean``, and the allocation index and ok of ``inu_csr``, which are logic of the hold flip-flops of ``inu_csr_bus`` and end in the context writes of both context partitions. The budgets would accept up to 2,584 ps on that path, which has 2,172 ps, and only its short logic on each side keeps it well inside (design review, Review of the frame end, the shared select and the partitions). The crossing of ``inu_csr`` is short only in ``inu_csr_bus``. In each context partition the index and ok form the write enable of every context flip-flop (2,555 and 3,296), and after placement nothing times the two sides together (design review, Review of the partitions of inu_csr and the WIDTH clamp, X11, open).
 - ``make pnr`` counts a net as routed when it has a wire, and does not check that the wire reaches every pin of the net. An open inside a routed net is caught only where the router or the flow reports it.
 - Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.

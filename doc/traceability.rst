@@ -312,8 +312,8 @@ Sign-off
    * - Every unit routed with no DRC violation and no negative slack at both corners.
      - README: Layout
      - ``make pnr``, whose report ``syn/test_report`` checks on synthetic flow reports in ``make test`` (a missing step, log, report line, corner or path report fails it).
-     - ``inu_rx``, ``inu_mem``, ``inu_mrg``, ``inu_stat``, ``inu_snr_range``, ``inu_snr_mean``, ``inu_tnr_front`` and ``inu_tnr_ctrl`` routed on the present RTL with 0 DRC violations and setup, hold, recovery and removal met at WC and BC. ``inu_stg``, the three partitions of ``inu_csr``, ``inu_snr_front`` and ``inu_tnr_back`` not yet laid out on the present RTL. ``inu_snr``, ``inu_tnr`` and ``inu_csr`` run as three partitions each
-     - missed (README: Layout, and Known issues)
+     - Every unit and partition (``inu_rx``, ``inu_stg``, ``inu_mem``, ``inu_mrg``, ``inu_stat``, the three partitions each of ``inu_csr``, ``inu_snr`` and ``inu_tnr``) routed on the present RTL with the present constraints, with 0 DRC violations and setup, hold, recovery and removal met at WC and BC. ``inu_snr``, ``inu_tnr`` and ``inu_csr`` are laid out only as their partitions.
+     - met
    * - The synthesized netlist passes one top-level test and leaves reset with every control output known.
      - README: Measured results
      - ``make gls``: the reset check from unknown state and the ``gls_smoke`` case against the reference model, in Icarus on the ``make synth`` netlist.

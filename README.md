@@ -77,7 +77,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.4 kbit (464,896 macro bits in 41 macros, 37,479 flip-flops) | `make synth` |
 | Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +351.6 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions of `inu_tnr` and `inu_snr`. The partitions of `inu_csr` were checked by `syn/port_paths.tcl` alone: the six paths of `inu_csr` in `inu_csr_bus`, as listed, and none in the other two | `make synth` |
-| Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl`; `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the three partitions of `inu_csr` not yet run with the present constraints (see Layout below) | `make pnr` |
+| Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by every unit and partition: `inu_rx`, `inu_stg`, `inu_mem`, `inu_mrg`, `inu_stat`, the three partitions of `inu_csr`, `inu_snr` and `inu_tnr` (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 26 s, run 74 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,766 cycles, 512 of 512 output beats compared with the reference model, 196 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 28 s, run 670 s) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 25 of 25 RTL cover statements | `make coverage` |
@@ -134,13 +134,13 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | inu_snr_mean | 1 | present | 33,381 | 41% | +483.3 / +859.2 | +39.1 / +14.2 | +1,094.8 / +20.8 | 0 of 33,763 | 0 | 0.89, 9.2 | met |
 | inu_tnr_front | 1 | present | 33,876 | 41% | +365.1 / +802.8 | +29.4 / +10.6 | +1,167.3 / +22.3 | 0 of 33,863 | 0 | 0.88, 10.6 | met |
 | inu_tnr_back | 1 | present | 26,256 | 42% | +283.0 / +691.8 | +32.4 / +13.2 | +1,147.5 / +13.2 | 0 of 26,507 | 0 | 0.73, 8.0 | met |
-| inu_tnr_ctrl | 1 | present | 22,670 | 44% | +468.0 / +892.9 | +12.5 / +5.9 | +824.8 / +10.7 | 0 of 24,517 | 0 | 1.47, 7.7 | met |
+| inu_tnr_ctrl | 1 | present | 22,855 | 43% | +227.4 / +760.8 | +19.9 / +10.5 | +738.9 / +22.3 | 0 of 24,840 | 0 | 0.78, 7.4 | met |
 
-Every row that met has every net routed and no DRC violation. The runs ran two to four at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each, started so that the sum of their expected peaks of detailed routing stayed below about 20 GB. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 32% to 42% utilization. `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the partitions of `inu_csr` have not been laid out with the present constraints, because the time and memory given to the runs did not reach them (Known issues). Earlier runs gave `inu_stg` over 14 GB in detailed routing at 25% utilization, so it must have the machine to itself, and `inu_csr` 17 GB at 44% as one top, which is why it is now partitioned.
+Every row that met has every net routed and no DRC violation. The runs ran two to five at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each. A run that reached detailed routing waited there while the expected peaks of the detailed routings already running and its own would have passed about 20 GB, and the hours in the table leave out that wait. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 28% to 44% utilization, and 0.56 GB per thousand for `inu_stg` at 26%, whose die is sized for its tallest macro. The first attempt of `inu_stg` with the present constraints stopped in clock-tree synthesis, because 37 hold buffers on its read-data inputs found no room between the bottom edge and the read FIFO macros above it (DPL-0036). Its pins then left that edge and the lower right corner, and the second attempt met. Every other unit and partition met at its first attempt on the present RTL. Each run took the tree of its day, and for `inu_stg`, `inu_mrg` and `inu_snr_mean` the only later change that their RTL reads is a set of package types and functions that they do not use.
 
 ## Release
 
-Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, `inu_rx`, `inu_mem`, `inu_stat`, `inu_snr_front`, `inu_snr_range`, `inu_tnr_back` and `inu_tnr_ctrl` meet every layout criterion, and `inu_stg`, `inu_mrg`, `inu_snr_mean`, `inu_tnr_front` and the three partitions of `inu_csr` have not been laid out. Frames with the temporal filter on and 64-pixel lines at 86 cycles a line pair fall behind at the minimum frame period (`min_period_tnr_dense`, Known issues), and with the memory at 75% so do five of the 18 cases at the shortest legal period of their frames (Known issues). A frame whose last short line ends short no longer waits for a later start of frame. A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states. A write of `WIDTH` above `MAX_WIDTH` stores `MAX_WIDTH`, so it no longer holds a frame (`width_above_max`). A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues).
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, every unit and partition meets every layout criterion. The temporal filter now starts a frame's reference reads while the frame before still runs, and the frames of every case at the shortest legal period keep up, except three that the interface note allows and the block cannot follow (Known issues): `min_period_64x15_s12_l86` and its `_snr` copy need 73.7% of the memory's peak against the 75% of the memory model and pass at 100%, and `tnr_offset_bottom_min_period`, whose `DY` of 64 makes every row read the last rows of the reference, waits for the frame before's last write responses in every frame, which the context budget of the note leaves out. A frame whose last short line ends short no longer waits for a later start of frame, and a write of `WIDTH` above `MAX_WIDTH` stores `MAX_WIDTH`, so it no longer holds a frame (`width_above_max`). A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states. A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues).
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
