@@ -46,8 +46,12 @@ module inu_stg
     output inu_pair_beat_t pair_o,
     input  logic           pair_ready_i,
 
-    output inu_err_evt_t    err_o,
-    output logic [ColW-1:0] sfifo_level_o
+    // context grants of inu_csr, and RING_ERR of frames that gave up their context
+    input  logic                    grant_i,
+    input  logic         [CtxW-1:0] grant_ctx_i,
+    output inu_err_evt_t            err_o,
+    output logic         [     1:0] err_late_o,
+    output logic         [ColW-1:0] sfifo_level_o
 );
 
   `include "inu_assert.svh"
@@ -365,36 +369,136 @@ module inu_stg
   );
 
   // RING ERRORS
-  // Pending errors are kept per context, so two in one cycle merge and
-  // leave one a cycle.
+  // Pending errors are kept per context, so two in one cycle merge and leave one a cycle. A
+  // ring line can be answered after its frame has given up its context and inu_csr has granted
+  // it again, so each context keeps the first line allocated after its last grant. An error on
+  // an earlier line of that context is counted without a context, once for the frames before
+  // the grant. Lines in flight span far fewer than 128 sequence numbers, so the mark is
+  // compared in half the sequence space and retired once allocation has run 128 lines past it.
+  logic grant_q;
+  logic [CtxW-1:0] grant_ctx_q;
+  logic [CtxN-1:0][SeqW-1:0] mark_q;
+  logic [CtxN-1:0][SeqW-1:0] mark_d;
+  logic [CtxN-1:0] mark_live_q;
+  logic [CtxN-1:0] mark_live_d;
+  logic [CtxN-1:0] sent_q;  // RING_ERR delivered for the frame that holds the context
+  logic [CtxN-1:0] sent_d;
+  logic [CtxN-1:0] late_rec_q;  // RING_ERR counted for the frames before the last grant
+  logic [CtxN-1:0] late_rec_d;
+  logic [CtxN-1:0] late_hit;
+  logic [CtxN-1:0] late_new;
+  logic [1:0] late_q;
+  logic [1:0] late_d;
   logic [CtxN-1:0] err_pend_q;
   logic [CtxN-1:0] err_pend_d;
+  logic [CtxN-1:0] err_ready;
   inu_err_evt_t err_q;
+  logic err_withheld;
+  logic rsp_late;
+  logic rd_late;
+  logic [SeqW-1:0] rsp_lag;
+  logic [SeqW-1:0] rd_lag;
+  logic [CtxN-1:0][SeqW-1:0] mark_lead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q     <= 1'b0;
+      grant_ctx_q <= '0;
+    end else begin
+      grant_q     <= grant_i;
+      grant_ctx_q <= grant_ctx_i;
+    end
+  end
+
+  // An event that was on its way to a context in the cycle after that context's grant is
+  // withheld, because the grant has already cleared the context for its new frame.
+  assign err_withheld = grant_q && err_q.valid && (err_q.ctx == grant_ctx_q);
+
+  assign rsp_lag = rsp_bad_seq - mark_q[rsp_bad_ctx];
+  assign rd_lag = ret_seq - mark_q[rd_err_ctx];
+  assign rsp_late = mark_live_q[rsp_bad_ctx] && rsp_lag[SeqW-1];
+  assign rd_late = mark_live_q[rd_err_ctx] && rd_lag[SeqW-1];
 
   always_comb begin
     err_pend_d = err_pend_q;
+    late_hit   = '0;
     for (int i = 0; i < CtxN; i++) begin
       if (err_pend_q[i] && (err_q.ctx == CtxW'(i)) && err_q.valid) begin
         err_pend_d[i] = 1'b0;
       end
     end
     if (rsp_bad) begin
-      err_pend_d[rsp_bad_ctx] = 1'b1;
+      if (rsp_late) begin
+        late_hit[rsp_bad_ctx] = 1'b1;
+      end else begin
+        err_pend_d[rsp_bad_ctx] = 1'b1;
+      end
     end
     if (rd_err) begin
-      err_pend_d[rd_err_ctx] = 1'b1;
+      if (rd_late) begin
+        late_hit[rd_err_ctx] = 1'b1;
+      end else begin
+        err_pend_d[rd_err_ctx] = 1'b1;
+      end
+    end
+
+    sent_d = sent_q;
+    if (err_o.valid) begin
+      sent_d[err_o.ctx] = 1'b1;
+    end
+    mark_d = mark_q;
+    for (int i = 0; i < CtxN; i++) begin
+      mark_lead[i]   = alloc_seq - mark_q[i];
+      mark_live_d[i] = mark_live_q[i] && !mark_lead[i][SeqW-1];
+    end
+
+    // classes of the frame that gave the context up, which holds them until the grant
+    if (grant_q) begin
+      late_hit[grant_ctx_q] = late_hit[grant_ctx_q] || err_pend_d[grant_ctx_q] || err_withheld;
+      err_pend_d[grant_ctx_q] = 1'b0;
+      sent_d[grant_ctx_q] = 1'b0;
+      mark_d[grant_ctx_q] = alloc_seq;
+      mark_live_d[grant_ctx_q] = 1'b1;
+    end
+
+    late_rec_d = late_rec_q | late_hit;
+    for (int i = 0; i < CtxN; i++) begin
+      late_new[i] = late_hit[i] && !late_rec_q[i];
+    end
+    if (grant_q) begin
+      late_new[grant_ctx_q]   = late_hit[grant_ctx_q] && !sent_q[grant_ctx_q];
+      late_rec_d[grant_ctx_q] = late_hit[grant_ctx_q] || sent_q[grant_ctx_q];
+    end
+    late_d = '0;
+    for (int i = 0; i < CtxN; i++) begin
+      late_d = late_d + 2'(late_new[i]);
+    end
+
+    for (int i = 0; i < CtxN; i++) begin
+      err_ready[i] = err_pend_q[i] && !(err_q.valid && (err_q.ctx == CtxW'(i))) &&
+          !(grant_q && (grant_ctx_q == CtxW'(i)));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_pend_q <= '0;
-      err_q <= '0;
+      err_pend_q  <= '0;
+      err_q       <= '0;
+      sent_q      <= '0;
+      late_rec_q  <= '0;
+      late_q      <= '0;
+      mark_q      <= '0;
+      mark_live_q <= '0;
     end else begin
-      err_pend_q <= err_pend_d;
-      err_q <= '0;
+      err_pend_q  <= err_pend_d;
+      sent_q      <= sent_d;
+      late_rec_q  <= late_rec_d;
+      late_q      <= late_d;
+      mark_q      <= mark_d;
+      mark_live_q <= mark_live_d;
+      err_q       <= '0;
       for (int i = CtxN - 1; i >= 0; i--) begin
-        if (err_pend_q[i] && !(err_q.valid && err_q.ctx == CtxW'(i))) begin
+        if (err_ready[i]) begin
           err_q.valid <= 1'b1;
           err_q.ctx   <= CtxW'(i);
           err_q.bits  <= inu_err_t'(1) << ERR_RING;
@@ -403,7 +507,12 @@ module inu_stg
     end
   end
 
-  assign err_o = err_q;
+  always_comb begin
+    err_o = err_q;
+    err_o.valid = err_q.valid && !err_withheld;
+  end
+
+  assign err_late_o = late_q;
 
   `INU_ASSERT(sfifo_level_bound, level <= LevelW'(MAX_WIDTH))
   `INU_ASSERT(select_names_reader_frame, cfg_sel_q == reader_ctx)
@@ -417,6 +526,10 @@ module inu_stg
   `INU_COVER(cover_frame_end_replaced, end_pend_q && sht_push)
   `INU_COVER(cover_last_kept_entry, sht_push && (level == LevelW'(MAX_WIDTH - 1)))
   `INU_COVER(cover_long_refused, lng_valid_i && !lng_ready_o)
+  `INU_ASSERT(grant_before_first_line,
+              grant_i |-> !(line_alloc && lng_i.sof && (lng_i.ctx == grant_ctx_i)))
+  `INU_COVER(cover_ring_err_late, err_late_o != '0)
+  `INU_COVER(cover_ring_err_withheld, err_withheld)
   `INU_COVER(cover_cut_frame_release, frame_end && !reader_ahead && (frame_end_line < reader_lines))
   `INU_COVER(cover_read_ahead_of_join, reader_ahead && read_start)
   `INU_COVER(cover_end_with_reader_ahead, frame_end && reader_ahead)

@@ -98,6 +98,8 @@ module inu_top
   logic [HoldN-1:0][CtxW-1:0] hold_rel_ctx;
   inu_err_evt_t [2:0] err_evt;
   logic [ErrN-1:0][1:0] err_late;
+  logic [ErrN-1:0][1:0] rx_late;
+  logic [1:0] ring_late;
   logic nocontext;
   inu_alloc_cfg_t alloc_cfg;
   logic [CfgSelN-1:0][CtxW-1:0] cfg_sel;
@@ -201,7 +203,7 @@ module inu_top
       .lin_o          (lin_beat),
       .lin_ready_i    (lin_ready),
       .err_o          (err_evt[0]),
-      .err_late_o     (err_late),
+      .err_late_o     (rx_late),
       .nocontext_o    (nocontext)
   );
 
@@ -239,7 +241,10 @@ module inu_top
       .pair_valid_o  (pair_valid),
       .pair_o        (pair_beat),
       .pair_ready_i  (pair_ready),
+      .grant_i       (ctx_alloc && ctx_alloc_ok),
+      .grant_ctx_i   (ctx_alloc_idx),
       .err_o         (err_evt[1]),
+      .err_late_o    (ring_late),
       .sfifo_level_o (sfifo_level)
   );
 
@@ -434,6 +439,18 @@ module inu_top
       .irq_o            (irq_o)
   );
 
+  // LATE ERROR COUNTS
+  // RING_ERR comes from inu_stg alone, so its count takes the place of that class in the
+  // counts of inu_rx, which never raises it.
+  logic rx_ring_unused;
+
+  always_comb begin
+    err_late = rx_late;
+    err_late[ERR_RING] = ring_late;
+  end
+
+  assign rx_ring_unused = ^rx_late[ERR_RING];
+
   // OUTPUT STREAM
   // The frame error bit is taken in the first cycle that offers the end-of-frame beat and held
   // while the beat waits, because a reference write error can still arrive during a stall.
@@ -476,6 +493,8 @@ module inu_top
   `INU_ASSERT_KNOWN(stream_control_known, {s_axis_tready_o, m_axis_tvalid_o, s_axis_tvalid_i})
   `INU_ASSERT_KNOWN(axi_control_known, {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o})
   `INU_ASSERT_KNOWN(apb_control_known, {pready_o, irq_o})
+
+  `INU_ASSERT(rx_late_without_ring, rx_late[ERR_RING] == '0)
 
   // OUTPUT STREAM RULES
   `INU_ASSERT_HOLD(m_axis_data_hold, m_axis_tvalid_o, m_axis_tready_i, m_axis_tdata_o)

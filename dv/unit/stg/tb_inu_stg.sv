@@ -46,6 +46,7 @@ module tb_inu_stg;
   inu_pair_beat_t pair;
   logic pair_ready;
   inu_err_evt_t err_evt;
+  logic [1:0] ring_late;
   logic [ColW-1:0] sfifo_level;
   logic [CtxW-1:0] cfg_sel;
   logic [CtxW-1:0] cfg_sel_q;
@@ -85,7 +86,10 @@ module tb_inu_stg;
       .pair_valid_o  (pair_valid),
       .pair_o        (pair),
       .pair_ready_i  (pair_ready),
+      .grant_i       (1'b0),
+      .grant_ctx_i   ('0),
       .err_o         (err_evt),
+      .err_late_o    (ring_late),
       .sfifo_level_o (sfifo_level)
   );
 
@@ -859,6 +863,8 @@ module tb_inu_stg;
       ring_err_events++;
       if (err_evt.bits != (inu_err_t'(1) << ERR_RING)) fail("error event of a wrong class");
     end
+    // no context is granted here, so no error is late
+    if (rst_ni && (ring_late != '0)) fail("late ring error without a grant");
   end
 
   // SCENARIOS
