@@ -104,7 +104,7 @@ Frame decisions. For a frame with ``TNR_EN`` = 0 the output is the input, nothin
 
 - the read buffer is unwritten (first frame after ``TNR_EN`` is set),
 - ``CTRL.ENABLE`` rose, or the block was reset, after the frame before it at the filter took its context and before the frame took its own (a frame's context is taken by its long start of frame, or by its short one when it has no partner, as the interface note gives under Configuration and shadowing). So after every rise the first frame to reach the filter among those that took a context after it bypasses, whenever it gets there,
-- the frame before it at the filter was bad, as recorded when the frame's first beat reaches the filter,
+- the frame before it at the filter was bad, as recorded when the frame's first beat reaches the filter. A class that the frame before records after its context has been freed, once a later start of frame has taken a context, may or may not count,
 - a reference write of the read buffer has been answered with an error by the time the frame's bypass is decided,
 - the read buffer's stored ``WIDTH``, ``HEIGHT`` or base address differs from the frame's ``WIDTH``, ``HEIGHT`` and ``REF_BASE`` of that buffer.
 

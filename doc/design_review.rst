@@ -267,7 +267,7 @@ The bypass after a bad frame holds where the frame before recorded its classes b
    * - W3. A late class of the frame before against the next frame's bypass. Default build, 64x8 frames, stagger 2, line pairs of 150 cycles, the temporal filter on, write responses after 20 cycles. Frame f (context x) is good and filtered, and has left with its writes answered when the long start of frame of g comes 3,000 cycles after its own, with all three contexts free. Between that start of frame and the short one of g, 300 cycles later, the short exposure sends a ninth line of f, which records ``GEOM_S`` for f. If g was granted x, the class is late, counted and on no frame, and ``inu_tnr``, which stopped collecting x at the grant, filters g against f's reference. If g was granted another context, the class lands on the free x, ``inu_tnr`` still collects it, and g bypasses. The notes do not give the order in which free contexts are granted, so a reader cannot tell which output is right, and the datapath note (the frame before "was bad, as recorded when the frame's first beat reaches the filter") reads as a bypass in both.
      - low
      - Make the outcome independent of the allocation. ``inu_rx`` passes each late class with the context of its frame, and ``inu_tnr`` adds a late class of the frame before, reported before the next frame arrives, to what it collected, so g bypasses either way. The interface row for an error of a frame whose context has been granted again then says that such a class still counts against the next frame at the filter. Stating the allocation order instead would let the model predict the output, but would keep the output depending on the allocator.
-     - Open
+     - Closed by the notes. The datapath note (Temporal filter, frame decisions) now leaves it free whether such a class counts once a later start of frame has taken a context, because the frame's reference is whole either way. No test checks a document.
    * - W4. The interface note does not say when a frame whose line ``HEIGHT`` - 1 ends short leaves. Default build, 64x8 frames, line 7 of frame f ends with ``TLAST`` on its 10th of 32 beats, and nothing follows on the input. The architecture note (Ingress and pairing) ends f at once. The interface note says only that the line is padded (Errors), and that a frame whose rest is dropped ends at the next short start of frame (Overflow), so a reader can expect f, and the release of its context, either at once or only at the next short start of frame, which here never comes.
      - low
      - State in the interface note (Errors) that a frame whose line ``HEIGHT`` - 1 ends short, by ``TLAST`` or by an overflow after its first beat, is padded and sent without waiting for a later start of frame, and that one whose line ``HEIGHT`` - 1 loses its first beat waits for the next short start of frame.

@@ -611,12 +611,12 @@ Requests that meet
    * - Context allocation when no context is free
      - Refused. A pending ``APPLY`` is not taken.
    * - Error event for a context in the cycle it is allocated
-     - Lost. No unit can name a context before its allocation cycle has ended.
+     - It belongs to the frame that held the context before, and is counted as an error of a frame whose context has already been granted to a later frame (below). No unit can name a context for its new frame before its allocation cycle has ended.
    * - Context freed in the cycle of an allocation
      - Refused when no other context is free, because a context is free from the cycle after its last hold is released. A start of frame is allocated in the cycle after its beat is taken, so one taken in the same cycle as the end-of-frame beat that releases a context's last hold finds that context free.
    * - Error event for a context in the cycle it is freed
      - Recorded. It counts in ``ERR_CNT`` and sets its ``IRQ_STATUS`` bit, but it is not on the frame's end-of-frame beat or in ``FRAME_STATUS``.
-   * - Error of a frame whose context has already been granted to a later frame (a line past ``HEIGHT`` that arrives after the frame has left, or a class raised in the cycle before that grant)
+   * - Error of a frame whose context has already been granted to a later frame (a line past ``HEIGHT`` that arrives after the frame has left, a ring write or read answered after the frame has left or was released, or a class raised in the cycle before that grant)
      - Counted once for that frame. It counts in ``ERR_CNT`` and sets its ``IRQ_STATUS`` bit unless the frame had recorded the class before, and it is recorded on no frame, so the later frame's ``FRAME_STATUS`` and end-of-frame error bit never show it.
    * - One error class recorded by two frames in the same cycle
      - Counted twice, once for each frame.

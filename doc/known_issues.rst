@@ -35,8 +35,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
-- A ring write or read error that comes back after its frame's context has been granted to a later frame is recorded on that later frame, which then leaves with the frame error bit and makes the frame after it bypass the temporal filter (design review, Review of the short last line, late classes and the bypass decisions, W1, open). Only the classes of ``inu_rx`` take the late count that the interface note (Requests that meet) describes. No case of the suite reaches it.
-- Whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context ``inu_csr`` grants to the next frame, which the notes do not state (design review, W3, open).
+- Two frames that hold one context in turn, each with ring writes or reads still in flight when the context is granted to the next frame, share one record of whether ``RING_ERR`` has been counted for them. A late ring error of the first of them is then counted even if that frame had recorded the class, so ``ERR_CNT`` can count one frame twice. It needs three grants of one context within one memory round trip, and no case reaches it (architecture note, Errors).
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
 - No case reaches the drop of reads ahead when the frame before ends with fewer lines than ``HEIGHT`` (``ahead_lost_o`` of ``inu_tnr_rd``). Such a frame is cut or has overflowed, and its class reaches the context bits within the 15 cycles that the frame control waits after the next frame's short start of frame or the end of a long frame, so the next frame does not read ahead. The 15 cycles are a margin chosen by hand, not a bound taken from the RTL of ``inu_rx`` and ``inu_csr``. Only ``tnr_ref.m`` of ``make model`` checks the drop.
