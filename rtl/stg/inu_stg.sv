@@ -371,34 +371,50 @@ module inu_stg
   // RING ERRORS
   // Pending errors are kept per context, so two in one cycle merge and leave one a cycle. A
   // ring line can be answered after its frame has given up its context and inu_csr has granted
-  // it again, so each context keeps the first line allocated after its last grant. An error on
-  // an earlier line of that context is counted without a context, once for the frames before
-  // the grant. Lines in flight span far fewer than 128 sequence numbers, so the mark is
+  // it again. Each context therefore keeps the first line allocated after its last two grants
+  // that ended a frame with ring lines, and whether RING_ERR has been counted for the frames
+  // below each mark. An error on a line below a mark is counted without a context, once for
+  // those frames. Lines in flight span far fewer than 128 sequence numbers, so a mark is
   // compared in half the sequence space and retired once allocation has run 128 lines past it.
+  localparam int unsigned MarkN = 2;  // 0 the last grant, 1 the one before
+
   logic grant_q;
   logic [CtxW-1:0] grant_ctx_q;
-  logic [CtxN-1:0][SeqW-1:0] mark_q;
-  logic [CtxN-1:0][SeqW-1:0] mark_d;
-  logic [CtxN-1:0] mark_live_q;
-  logic [CtxN-1:0] mark_live_d;
+  logic [CtxN-1:0][MarkN-1:0][SeqW-1:0] mark_q;
+  logic [CtxN-1:0][MarkN-1:0][SeqW-1:0] mark_d;
+  logic [CtxN-1:0][MarkN-1:0] live_q;
+  logic [CtxN-1:0][MarkN-1:0] live_d;
+  logic [CtxN-1:0][MarkN-1:0] counted_q;  // RING_ERR counted for the frames below the mark
+  logic [CtxN-1:0][MarkN-1:0] counted_d;
+  logic [CtxN-1:0][MarkN-1:0] late_hit;
+  logic [CtxN-1:0][MarkN-1:0] late_new;
+  logic [CtxN-1:0][MarkN-1:0][SeqW-1:0] mark_lead;
+  logic [CtxN-1:0] used_q;  // a ring line allocated since the last grant
+  logic [CtxN-1:0] used_d;
   logic [CtxN-1:0] sent_q;  // RING_ERR delivered for the frame that holds the context
   logic [CtxN-1:0] sent_d;
-  logic [CtxN-1:0] late_rec_q;  // RING_ERR counted for the frames before the last grant
-  logic [CtxN-1:0] late_rec_d;
-  logic [CtxN-1:0] late_hit;
-  logic [CtxN-1:0] late_new;
-  logic [1:0] late_q;
-  logic [1:0] late_d;
   logic [CtxN-1:0] err_pend_q;
   logic [CtxN-1:0] err_pend_d;
   logic [CtxN-1:0] err_ready;
   inu_err_evt_t err_q;
   logic err_withheld;
-  logic rsp_late;
-  logic rd_late;
-  logic [SeqW-1:0] rsp_lag;
-  logic [SeqW-1:0] rd_lag;
-  logic [CtxN-1:0][SeqW-1:0] mark_lead;
+  logic give_hit;
+  logic give_new;
+  logic [1:0] late_q;
+  logic [1:0] late_d;
+
+  // mark below which a line lies, MarkN if none
+  function automatic logic [1:0] mark_of(input logic [MarkN-1:0][SeqW-1:0] marks,
+                                         input logic [MarkN-1:0] live, input logic [SeqW-1:0] seq);
+    logic [SeqW-1:0] lag;
+    mark_of = 2'(MarkN);
+    for (int b = 0; b < MarkN; b++) begin
+      lag = seq - marks[b];
+      if (live[b] && lag[SeqW-1]) begin
+        mark_of = 2'(b);
+      end
+    end
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,12 +430,13 @@ module inu_stg
   // withheld, because the grant has already cleared the context for its new frame.
   assign err_withheld = grant_q && err_q.valid && (err_q.ctx == grant_ctx_q);
 
-  assign rsp_lag = rsp_bad_seq - mark_q[rsp_bad_ctx];
-  assign rd_lag = ret_seq - mark_q[rd_err_ctx];
-  assign rsp_late = mark_live_q[rsp_bad_ctx] && rsp_lag[SeqW-1];
-  assign rd_late = mark_live_q[rd_err_ctx] && rd_lag[SeqW-1];
-
   always_comb begin
+    logic [1:0] rsp_mark;
+    logic [1:0] rd_mark;
+
+    // errors of the frames below a mark and of the frame that holds the context
+    rsp_mark   = mark_of(mark_q[rsp_bad_ctx], live_q[rsp_bad_ctx], rsp_bad_seq);
+    rd_mark    = mark_of(mark_q[rd_err_ctx], live_q[rd_err_ctx], ret_seq);
     err_pend_d = err_pend_q;
     late_hit   = '0;
     for (int i = 0; i < CtxN; i++) begin
@@ -428,50 +445,63 @@ module inu_stg
       end
     end
     if (rsp_bad) begin
-      if (rsp_late) begin
-        late_hit[rsp_bad_ctx] = 1'b1;
+      if (rsp_mark < 2'(MarkN)) begin
+        late_hit[rsp_bad_ctx][rsp_mark[0]] = 1'b1;
       end else begin
         err_pend_d[rsp_bad_ctx] = 1'b1;
       end
     end
     if (rd_err) begin
-      if (rd_late) begin
-        late_hit[rd_err_ctx] = 1'b1;
+      if (rd_mark < 2'(MarkN)) begin
+        late_hit[rd_err_ctx][rd_mark[0]] = 1'b1;
       end else begin
         err_pend_d[rd_err_ctx] = 1'b1;
       end
     end
+    late_new = late_hit & ~counted_q;
+    counted_d = counted_q | late_hit;
 
     sent_d = sent_q;
     if (err_o.valid) begin
       sent_d[err_o.ctx] = 1'b1;
     end
+    used_d = used_q;
+    if (line_alloc) begin
+      used_d[lng_i.ctx] = 1'b1;
+    end
     mark_d = mark_q;
     for (int i = 0; i < CtxN; i++) begin
-      mark_lead[i]   = alloc_seq - mark_q[i];
-      mark_live_d[i] = mark_live_q[i] && !mark_lead[i][SeqW-1];
+      for (int b = 0; b < MarkN; b++) begin
+        mark_lead[i][b] = alloc_seq - mark_q[i][b];
+        live_d[i][b] = live_q[i][b] && !mark_lead[i][b][SeqW-1];
+      end
     end
 
-    // classes of the frame that gave the context up, which holds them until the grant
+    // The frame that gave the context up holds its errors until the grant. Its lines get a
+    // mark of their own, and the two oldest groups of frames share the last one.
+    give_hit = 1'b0;
+    give_new = 1'b0;
     if (grant_q) begin
-      late_hit[grant_ctx_q] = late_hit[grant_ctx_q] || err_pend_d[grant_ctx_q] || err_withheld;
+      give_hit = err_pend_d[grant_ctx_q] || err_withheld;
+      give_new = give_hit && !sent_q[grant_ctx_q];
       err_pend_d[grant_ctx_q] = 1'b0;
       sent_d[grant_ctx_q] = 1'b0;
-      mark_d[grant_ctx_q] = alloc_seq;
-      mark_live_d[grant_ctx_q] = 1'b1;
+      used_d[grant_ctx_q] = line_alloc && (lng_i.ctx == grant_ctx_q);
+      mark_d[grant_ctx_q][0] = alloc_seq;
+      if (used_q[grant_ctx_q]) begin
+        mark_d[grant_ctx_q][1] = mark_q[grant_ctx_q][0];
+        live_d[grant_ctx_q][1] = live_q[grant_ctx_q][0];
+        counted_d[grant_ctx_q][1] = counted_d[grant_ctx_q][0];
+        live_d[grant_ctx_q][0] = 1'b1;
+        counted_d[grant_ctx_q][0] = sent_q[grant_ctx_q] || give_hit;
+      end
     end
 
-    late_rec_d = late_rec_q | late_hit;
+    late_d = 2'(give_new);
     for (int i = 0; i < CtxN; i++) begin
-      late_new[i] = late_hit[i] && !late_rec_q[i];
-    end
-    if (grant_q) begin
-      late_new[grant_ctx_q]   = late_hit[grant_ctx_q] && !sent_q[grant_ctx_q];
-      late_rec_d[grant_ctx_q] = late_hit[grant_ctx_q] || sent_q[grant_ctx_q];
-    end
-    late_d = '0;
-    for (int i = 0; i < CtxN; i++) begin
-      late_d = late_d + 2'(late_new[i]);
+      for (int b = 0; b < MarkN; b++) begin
+        late_d = late_d + 2'(late_new[i][b]);
+      end
     end
 
     for (int i = 0; i < CtxN; i++) begin
@@ -482,21 +512,23 @@ module inu_stg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_pend_q  <= '0;
-      err_q       <= '0;
-      sent_q      <= '0;
-      late_rec_q  <= '0;
-      late_q      <= '0;
-      mark_q      <= '0;
-      mark_live_q <= '0;
+      err_pend_q <= '0;
+      err_q      <= '0;
+      sent_q     <= '0;
+      used_q     <= '0;
+      counted_q  <= '0;
+      late_q     <= '0;
+      mark_q     <= '0;
+      live_q     <= '0;
     end else begin
-      err_pend_q  <= err_pend_d;
-      sent_q      <= sent_d;
-      late_rec_q  <= late_rec_d;
-      late_q      <= late_d;
-      mark_q      <= mark_d;
-      mark_live_q <= mark_live_d;
-      err_q       <= '0;
+      err_pend_q <= err_pend_d;
+      sent_q     <= sent_d;
+      used_q     <= used_d;
+      counted_q  <= counted_d;
+      late_q     <= late_d;
+      mark_q     <= mark_d;
+      live_q     <= live_d;
+      err_q      <= '0;
       for (int i = CtxN - 1; i >= 0; i--) begin
         if (err_ready[i]) begin
           err_q.valid <= 1'b1;
@@ -526,8 +558,7 @@ module inu_stg
   `INU_COVER(cover_frame_end_replaced, end_pend_q && sht_push)
   `INU_COVER(cover_last_kept_entry, sht_push && (level == LevelW'(MAX_WIDTH - 1)))
   `INU_COVER(cover_long_refused, lng_valid_i && !lng_ready_o)
-  `INU_ASSERT(grant_before_first_line,
-              grant_i |-> !(line_alloc && lng_i.sof && (lng_i.ctx == grant_ctx_i)))
+  `INU_ASSERT(grant_before_new_line, grant_i |-> !(line_alloc && (lng_i.ctx == grant_ctx_i)))
   `INU_COVER(cover_ring_err_late, err_late_o != '0)
   `INU_COVER(cover_ring_err_withheld, err_withheld)
   `INU_COVER(cover_cut_frame_release, frame_end && !reader_ahead && (frame_end_line < reader_lines))
