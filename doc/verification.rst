@@ -32,7 +32,7 @@ One command a line, executed in order by one sequencer. Numbers are decimal unle
    * - ``P addr data mask timeout``
      - Poll by APB reads until (read and mask) equals data (hex), failing after timeout cycles.
    * - ``M key value``
-     - Memory model setting: ``rlat`` read latency in cycles, ``blat`` write response latency, ``bw`` percent of peak bandwidth, ``aready`` percent of cycles that offer ``AWREADY`` and ``ARREADY`` (0 holds every new request), ``rerr id n`` (SLVERR on the n-th read burst of ID id from now), ``werr id n`` (likewise for writes), ``bhold id n`` (with n = 1 the write responses of ID id wait until a ``bhold id 0``, and those of the other ID pass them).
+     - Memory model setting: ``rlat`` read latency in cycles, ``blat`` write response latency, ``bw`` percent of peak bandwidth, ``aready`` percent of cycles that offer ``AWREADY`` and ``ARREADY`` (0 holds every new request), ``rerr id n`` (SLVERR on the n-th read burst of ID id from now), ``werr id n`` (likewise for writes), ``rdelay id n cycles`` (the n-th read burst of ID id from now returns its data that many cycles after its address instead of after ``rlat``, and later bursts of that ID wait behind it), ``bhold id n`` (with n = 1 the write responses of ID id wait until a ``bhold id 0``, and those of the other ID pass them).
    * - ``S pct``
      - Output TREADY high with this probability in percent.
    * - ``T n``
@@ -48,7 +48,7 @@ One command a line, executed in order by one sequencer. Numbers are decimal unle
    * - ``E``
      - End: wait until the expectation is used up, then finish.
 
-In ``B`` lines the data are 8 hex digits and the other fields decimal. ``W`` and ``R`` take hex. In ``P`` the timeout is decimal and the rest hex. In ``M rerr id n`` and ``M werr id n``, n = 1 names the next burst.
+In ``B`` lines the data are 8 hex digits and the other fields decimal. ``W`` and ``R`` take hex. In ``P`` the timeout is decimal and the rest hex. In ``M rerr id n``, ``M werr id n`` and ``M rdelay id n cycles``, n = 1 names the next burst.
 
 Expectation file
 ----------------
@@ -61,6 +61,8 @@ A frame entry can also carry ``eof_stall`` (``cycles``, ``need_werr``), which wr
 
 ``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. The bypass after ``ENABLE`` is set follows from the order of the starts of frame and the ``ENABLE`` writes, so the model needs no timing for it. An ``after`` or ``during`` action of kind ``poll`` waits until ``FRAME_STATUS`` counts the frames that the model has sent by then. One of kind ``join_end`` tells the model that the join has finished the short exposure of a frame there (the frame of index ``frame``, by default its own), which decides the long lines that a short frame ended early still writes to the ring, and then polls the same way, so that no later long line arrives before that frame has left. The generator fails on a join end that comes before that short frame has ended, which for a frame whose rest was dropped is at the next short start of frame. In the first run of an overflow case both kinds of poll are a single read, because the model does not know the drops yet. On copies of the model with a wrong rule, ``cut_long_lead`` failed at the first long line written after the join end when those lines still went to the ring, ``enable_clear_cut_long`` failed at its poll when a long start of frame that arrives while ``ENABLE`` is clear left the cut frame open, and ``enable_clear_unpaired`` failed at the first reference byte when such a start of frame did not release the unpaired long frame. ``overflow_early_end`` failed at the first long line after the drop (ring line 52) when the dropped beat ended the short frame and released its long frame, and also when the frame waited for the next short start of frame but its later long lines were not written. It failed at its poll after frame 1 when the dropped beat ended the frame and only its long frame was waited for. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. A frame's ``after_long_sof`` actions run right after its long start of frame beat, inside its first long line, which lets a memory setting such as ``bhold`` change between a grant and the write of that line. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. One of kind ``read`` waits for the frame count in the same way and reads the shadowed register at ``addr``, which must return the model's pending set. One of kind ``ctx_free`` waits for the frame count in the same way (a single read in the first run of an overflow case), then ``wait`` cycles more (2,000 by default) for the last reference write responses, and reads ``STATUS.CTX_BUSY`` at 0. The generator fails if the model still has a frame there that holds a context, because the model cannot tell which context that is. A frame whose ``width`` is above ``MAX_WIDTH`` is programmed with that value and sent with lines of ``MAX_WIDTH`` pixels, because the model stores ``MAX_WIDTH`` for it as the interface note states.
 
+The generator idles the stream for 4,000 cycles before it arms a ring error, so that the traffic of the frame before has drained, unless the fault gives its own ``settle``. A ``ring_rerr`` fault with ``delay`` also returns its burst that many cycles after the address (``M rdelay``). With ``dropped`` set, it tells the model that the reader fetched that line before the join ended the frame early and dropped it, so the error records ``RING_ERR`` for the frame although no beat uses the line. The model has no timing, and the case must make sure that the line is fetched, or the armed error lands on a later frame. A frame's own ``min_period`` replaces that of the case before its long start of frame. An action of kind ``counters`` waits for the frame count as ``status`` does and reads every ``ERR_CNT`` and the error bits of ``IRQ_STATUS`` from the model. One of kind ``query`` reads ``addr`` once with a ``Q`` line, and the value under ``mask`` must lie in ``lo`` to ``hi`` - 1. It states a condition of the case's own timing that the model cannot know, such as every context held right after a start of frame, and never a result of the model.
+
 The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
 
 Output checks
@@ -71,6 +73,16 @@ The scoreboard drives ``m_axis_tready_i`` from the ``S``, ``T`` and ``H`` lines 
 In every case the scoreboard also checks the handshake. A beat that is offered while TREADY is low must be offered again in the next cycle, with TVALID high and the same TDATA, TUSER and TLAST. A change fails the case with the cycle, the beat as first offered and what the next cycle showed. A reset ends the check, and it starts afresh after the reset. The concurrent assertion ``a_out_hold`` states the same rule and fails in the same cycle, without the values. The log counts the cycles in which a beat waited, those in which an end-of-frame beat waited, and the write error responses that arrived while an end-of-frame beat waited (a ``cover:`` line), and it notes every write error response with its cycle.
 
 A reference write error is the only error that can be recorded after a frame's end-of-frame beat is first offered (interface note, Output stream), and ``ref_werr_eof_hold`` makes one arrive while that beat waits. Frame 1 of five 64 x 8 frames with the temporal filter on gets ``SLVERR`` on the write of its last reference row, write responses take 250 cycles, and the output is held for 500 cycles from the beat before that frame's end of frame. In ``make test`` the end-of-frame beat was first offered in cycle 6,929 and the error response arrived in cycle 7,204, and the case fails unless an error response arrives while an end-of-frame beat waits. The frame error bit of that beat is ``x`` in the expectation, because the order of the two is free. We ran the case on a copy with the top as it was before the bit was held, and both the check and ``a_out_hold`` failed it. The beat was offered with user 2 and showed user 6 from cycle 7,209, five cycles after the error response.
+
+Ring errors after a context is granted again
+--------------------------------------------
+
+A ring error can come back after its frame has given up its context and the context has gone to a later frame. The interface note (Requests that meet) counts it once for its own frame and records it on no frame. Two cases reach it, each with reference write responses held (``bhold``) so that an earlier frame keeps its context and the later frame must take the freed one:
+
+- ``ring_werr_after_regrant``: 82 x 10 frames at stagger 7 with the temporal filter on, 142-cycle line pairs, write responses after 450 cycles. Frame 2 has no short exposure and is released at S + 3 lines, and the write of its line 9, the line that releases it, answers ``SLVERR``. Frame 3's long start of frame comes 1,420 cycles after frame 2's.
+- ``ring_rerr_after_regrant``: 64 x 8 frames at stagger 2 on 200-cycle line pairs. Frame 1 has the temporal filter off and its short exposure is cut after four lines by frame 2's short start of frame, after the reader has fetched all eight long lines. The read of line 6 answers ``SLVERR`` 4,000 cycles after its address, so the join has dropped it and frame 1 has left long before.
+
+Right after frame 3's long start of frame each case reads ``STATUS.CTX_BUSY`` at 7 and ``ERR_CNT[4]`` and ``IRQ_STATUS.RING_ERR`` at 0 (``query``), and the second case also reads the frame count at 2. After frame 3 has left, ``FRAME_STATUS`` must show no class, ``ERR_CNT[4]`` must read 1 with ``RING_ERR`` set in ``IRQ_STATUS``, and frame 4 must be filtered against frame 3. In ``make test`` frame 3's long start of frame was taken in cycle 7,245 and the write error response arrived in cycle 7,520 in the first case, and 5,400 and 7,331 for the read error in the second. On the block as it was before such an error was counted without a context, both cases failed at frame 3's end-of-frame beat, which carried the frame error bit. With that bit excused, ``FRAME_STATUS`` read 0x10 after frame 3, and with that read left out as well, frame 4 bypassed the temporal filter.
 
 DRAM layout file
 ----------------

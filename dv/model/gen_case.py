@@ -307,10 +307,10 @@ class Builder:
                     self.idle(4)
                 self.idle(vblank)
                 if last_long_sof is not None:
-                    self.idle(last_long_sof + min_period - self.cycle)
+                    self.idle(last_long_sof + int(fr.get("min_period", min_period)) - self.cycle)
                 for fault in fr.get("faults", []):
                     if fault["kind"] == "ring_werr":
-                        self.idle(SETTLE)
+                        self.idle(fault.get("settle", SETTLE))
                         k = fault["line"] * im.ring_bursts(self.line_width(fr), self.in_bits) \
                             + fault.get("burst", 0) + 1
                         self.cmds.append(("M", "werr", 0, k))
@@ -501,9 +501,13 @@ class Builder:
             line, burst = fault.get("line", 0), fault.get("burst", 0)
             if kind == "ring_rerr":
                 k = line * im.ring_bursts(width, self.in_bits) + burst + 1
-                self.idle(SETTLE)
+                self.idle(fault.get("settle", SETTLE))
                 self.cmds.append(("M", "rerr", 0, k))
-                self.cmds.append(("FAULT", f, "ring_r", line, burst))
+                if "delay" in fault:
+                    self.cmds.append(("M", "rdelay", 0, k, int(fault["delay"])))
+                # The model cannot tell whether the reader fetched a line that the join then drops
+                dropped = "ring_r_dropped" if fault.get("dropped") else "ring_r"
+                self.cmds.append(("FAULT", f, dropped, line, burst))
             elif kind == "ref_rerr":
                 per_row = len(im.ref_read_bursts(width, regs.signed8(self.fields.expand(
                     {"DX": fr["settings"].get("DX", 0)})["DX"])))
@@ -553,6 +557,14 @@ class Builder:
             elif kind == "read":
                 self.idle(action.get("wait", 0))
                 self.snapshot("read", action)
+            elif kind == "counters":
+                self.idle(action.get("wait", 0))
+                self.snapshot("counters", action)
+            elif kind == "query":
+                # A condition of the case's own timing, not a result of the model
+                self.cmds.append(("Q", int(action["addr"], 0), int(action.get("mask", "0xffffffff"), 0),
+                                  int(action["lo"]), int(action.get("hi", 0))))
+                self.cycle += 4
             elif kind == "memory":
                 self.memory_settings(action)
             elif kind == "enable":
@@ -651,6 +663,14 @@ def expand_checks(cmds, snaps, case):
             # Every frame has left and had time for its reference writes, so no context is busy
             out.append(("I", int(action.get("wait", 2000))))
             out.append(("R", regs.ADDR["STATUS"], 0, 0x7))
+            continue
+        if what == "counters":
+            # Error counters and their interrupt bits once the frame has left
+            for k, name in enumerate(regs.ERR_NAMES):
+                if name not in uncertain:
+                    out.append(("R", regs.ERR_CNT_ADDR[k], snap["err_cnt"][k], 0xFFFF))
+            mask = sum(1 << (2 + k) for k, name in enumerate(regs.ERR_NAMES) if name not in uncertain)
+            out.append(("R", regs.ADDR["IRQ_STATUS"], snap["irq"] & mask, mask))
             continue
         if what == "status":
             # The error classes of the frame that left last, except those the case leaves open.

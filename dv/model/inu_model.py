@@ -433,11 +433,26 @@ class Model:
         lf.released = True
         lf.closed = True
         lf.ctx.record("MISSING")
+        partial = 0
         if self.ex[LONG].frame is lf:
             ex = self.ex[LONG]
             if ex.state == "frame" and ex.line and not ex.skip_to_last:
                 self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
+                partial = len(ex.line)
             ex.state = "drop"
+        self.released_write_errors(lf, partial)
+
+    def released_write_errors(self, lf, partial):
+        """A released long frame is never read, but a failed ring write of one of its lines still
+        records RING_ERR for it. The response can come after its context went to a later frame,
+        which must not see it."""
+        written = -(-partial * 2 * self.in_bits // BURST_BITS)
+        for kind, line, burst in self.mem_faults.get(lf.tag, []):
+            if kind != "ring_w":
+                continue
+            whole = line < len(lf.lines) and lf.lines[line] is not None
+            if whole or (line == len(lf.lines) and burst < written):
+                lf.ctx.record("RING_ERR", late=True)
 
     def release_unpaired(self):
         """An unpaired long frame that a long start of frame cuts can never pair, because only the
@@ -519,6 +534,14 @@ class Model:
         beat_lo = np.arange(width // 2) * 2 * ib
         beat_hi = beat_lo + 2 * ib - 1
         for kind, line, burst in faults:
+            if kind == "ring_r_dropped":
+                # Read ahead and dropped when the frame ended early. The error still counts, and it
+                # may come back after the end of frame has left.
+                if line < rows:
+                    raise ModelError("ring read error of frame %s on line %d, which the frame uses"
+                                     % (lf.tag, line))
+                sf.ctx.record("RING_ERR", late=True)
+                continue
             if kind != "ring_r" or line >= rows or absent[line].all():
                 continue
             hit = (beat_lo <= BURST_BITS * burst + BURST_BITS - 1) & (beat_hi >= BURST_BITS * burst)

@@ -561,6 +561,46 @@ def test_join_end_dropped():
     assert m.join_ends == [0]
 
 
+def test_late_ring_errors():
+    m = small_model(1)
+    ring, missing, geom_s = (regs.ERR_BIT[k] for k in ("RING_ERR", "MISSING", "GEOM_S"))
+
+    def frame(tag, long_lines=8, short_lines=8, cut_by=None):
+        for y in range(long_lines):
+            send_line(m, im.LONG, y == 0, 100, tag)
+            if y >= 1 and y - 1 < short_lines:
+                send_line(m, im.SHORT, y == 1, 25, tag)
+        for y in range(long_lines - 1, short_lines):
+            send_line(m, im.SHORT, False, 25, tag)
+
+    # a failed write of a line of a released long frame counts for that frame alone
+    m.run_one(("FAULT", 0, "ring_w", 3, 0))
+    m.run_one(("FAULT", 0, "ring_w", 5, 0))
+    frame(0, long_lines=4, short_lines=0)
+    assert m.err_cnt[missing] == 1 and m.err_cnt[ring] == 1
+    frame(1)
+    assert [o.tag for o in m.outputs] == [1] and m.outputs[0].err == "0" and m.frame_status == 0
+
+    # a failed read of a line that a cut frame dropped counts, and may come after its end of frame
+    m.run_one(("FAULT", 2, "ring_r_dropped", 6, 0))
+    frame(2, short_lines=4)
+    frame(3)
+    assert [o.tag for o in m.outputs] == [1, 2, 3]
+    assert m.outputs[1].err == "1" and m.outputs[1].ctx.late == 1 << ring
+    assert m.outputs[2].err == "0" and m.frame_status == 0
+    assert m.err_cnt[ring] == 2 and m.err_cnt[geom_s] == 1
+
+    # a dropped read must name a line that the frame does not use
+    m.run_one(("FAULT", 4, "ring_r_dropped", 2, 0))
+    try:
+        frame(4, short_lines=4)
+        frame(5)
+    except im.ModelError:
+        pass
+    else:
+        raise AssertionError("a dropped read of a line in use was accepted")
+
+
 def test_width_clamp():
     f = regs.Fields(1280, 10)
     values = f.reset()

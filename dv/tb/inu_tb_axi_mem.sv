@@ -122,6 +122,7 @@ module inu_tb_axi_mem
   u64_t wr_count[IdN];
   u64_t rd_err_at[IdN][$];
   u64_t wr_err_at[IdN][$];
+  int unsigned rd_delay_at[IdN][u64_t];  // burst number -> latency of that read burst
 
   // statistics
   u64_t stat_rd_bursts;
@@ -172,7 +173,8 @@ module inu_tb_axi_mem
   end
 
   // SETTINGS FROM THE SEQUENCER
-  task automatic set(input string key, input longint unsigned a, input longint unsigned b);
+  task automatic set(input string key, input longint unsigned a, input longint unsigned b,
+                     input longint unsigned c);
     case (key)
       "rlat": rlat = int'(a);
       "blat": blat = int'(a);
@@ -192,6 +194,10 @@ module inu_tb_axi_mem
       "werr": begin
         if (a >= IdN || b == 0) tb_fail($sformatf("memory setting werr %0d %0d is invalid", a, b));
         else wr_err_at[a].push_back(wr_count[a] + b);
+      end
+      "rdelay": begin
+        if (a >= IdN || b == 0) tb_fail($sformatf("memory setting rdelay %0d %0d is invalid", a, b));
+        else rd_delay_at[a][rd_count[a] + b] = int'(c);
       end
       default: tb_fail($sformatf("unknown memory setting '%s'", key));
     endcase
@@ -383,6 +389,11 @@ module inu_tb_axi_mem
         rd_count[id]++;
         e.err = take_error(rd_err_at[id], rd_count[id]);
         e.due = now + rlat;
+        // A delayed burst also holds back the later bursts of its ID, which return in order
+        if (rd_delay_at[id].exists(rd_count[id])) begin
+          e.due = now + rd_delay_at[id][rd_count[id]];
+          rd_delay_at[id].delete(rd_count[id]);
+        end
         e.beat = 0;
         r_q[id].push_back(e);
         stat_rd_bursts++;

@@ -358,13 +358,15 @@ module tb_top
         "M": begin
           string words[$];
           split(text, words);
-          if (words.size() < 3 || words.size() > 4) return bad_stim(path, line_no, text);
+          if (words.size() < 3 || words.size() > 5) return bad_stim(path, line_no, text);
           c.key = words[1];
-          if ((c.key == "rerr" || c.key == "werr" || c.key == "bhold") != (words.size() == 4)) begin
+          if ((c.key == "rerr" || c.key == "werr" || c.key == "bhold") != (words.size() == 4)
+              || (c.key == "rdelay") != (words.size() == 5)) begin
             return bad_stim(path, line_no, text);
           end
           n = $sscanf(words[2], "%d", c.a);
-          if (words.size() == 4) n = $sscanf(words[3], "%d", c.b);
+          if (words.size() >= 4) n = $sscanf(words[3], "%d", c.b);
+          if (words.size() == 5) n = $sscanf(words[4], "%d", c.c);
         end
         "E": ;
         default: return bad_stim(path, line_no, text);
@@ -427,7 +429,7 @@ module tb_top
                               c.file_line, c.a[11:0], c.b[31:0], c.c[31:0], c.d));
           end
         end
-        "M": u_mem.set(c.key, c.a, c.b);
+        "M": u_mem.set(c.key, c.a, c.b, c.c);
         "S": begin
           if (c.a > 100) tb_fail($sformatf("stim.txt line %0d: S %0d above 100", c.file_line, c.a));
           u_sb.set_ready(int'(c.a));
@@ -519,6 +521,13 @@ module tb_top
     if (rst_n && bvalid && bready && bresp != 2'b00) begin
       tb_note($sformatf("cycle %0d: write error response, ID %0d", cycle, bid));
       if (m_axis_tvalid && !m_axis_tready && m_axis_tuser[1]) werr_at_held_end++;
+    end
+  end
+
+  // READ ERRORS
+  always @(posedge clk) begin
+    if (rst_n && rvalid && rready && rlast && rresp != 2'b00) begin
+      tb_note($sformatf("cycle %0d: read error response, ID %0d", cycle, rid));
     end
   end
 
