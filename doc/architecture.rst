@@ -97,7 +97,7 @@ Errors. ``inu_rx``, ``inu_stg`` and ``inu_tnr`` each report ``inu_err_evt_t`` ev
 
 An exposure of ``inu_rx`` follows its frame until the exposure's next start of frame, so a line past ``HEIGHT`` can arrive after the frame has left and its context has been granted to a later frame. ``inu_rx`` never charges such a class to that context. It keeps the classes it has delivered for each context's frame, hands them at the grant to the exposure that still follows the old frame (only one can, because the grant comes with a start of frame that moves the other exposure on), and reports each class of the old frame that is new to it, together with any class still waiting for it at the grant, as a count per class (``err_late``, at most three frames a class and cycle). ``inu_csr`` adds these counts to ``ERR_CNT`` and sets the class bits of ``IRQ_STATUS`` without recording them on any context. The classes that ``inu_rx`` raises (``GEOM_L``, ``GEOM_S``, ``OVERFLOW``, ``MISSING``) come from no other unit, so its own record of them is the frame's record.
 
-A ring write response or ring read can also come back after its frame has given up its context (a long frame released without a partner while its last line is being written, or a cut frame whose dropped reads are still out). ``inu_stg`` sees every grant, one cycle late, and keeps for each context the sequence number of the first ring line allocated after its last grant. An error on an earlier line of that context belongs to a frame before the grant, so it is counted for that frame without a context, once, and not at all if that frame had ``RING_ERR`` recorded by the grant. An error still waiting for the context at the grant, or leaving for it in the cycle after the grant, is counted the same way, and one that reaches ``inu_csr`` in the grant cycle itself is counted there against the old frame's bits and recorded on neither frame. The count takes the ``RING_ERR`` place in ``err_late``, because ``inu_rx`` never raises that class. Ring traffic in flight spans a few lines at most, far fewer than the 128 slots, so the mark is compared in half of the 8-bit sequence space and retired once allocation has run 128 lines past it. Two frames that hold one context in turn, each with ring traffic in flight at the next grant, share one record, so their late errors can be counted once too often (Known issues).
+A ring write response or ring read can also come back after its frame has given up its context (a long frame released without a partner while its last line is being written, or a cut frame whose dropped reads are still out). ``inu_stg`` sees every grant, one cycle late. At a grant that ends a frame with ring lines, each context marks the sequence number of the next ring line, keeping the last two marks, and a grant of a frame with no ring line only moves the last mark. An error on a line of that context below a mark belongs to the frames below it, so it is counted for them without a context, once, and not at all if the frame had ``RING_ERR`` recorded by its grant. An error still waiting for the context at the grant, or leaving for it in the cycle after the grant, is counted the same way, and one that reaches ``inu_csr`` in the grant cycle itself is counted there against the old frame's bits and recorded on neither frame. The count takes the ``RING_ERR`` place in ``err_late``, because ``inu_rx`` never raises that class. Ring traffic in flight spans a few lines at most, far fewer than the 128 slots, so a mark is compared in half of the 8-bit sequence space and retired once allocation has run 128 lines past it. When a third frame with ring lines gives the context up while lines below the older mark are still in flight, the frames below the two marks share one record (Known issues).
 
 Contexts. ``inu_rx`` asks ``inu_csr`` for a context at each accepted long start of frame and at each short start of frame without a partner. The grant is in the same cycle. A context has two holds, the end of frame at the output and the completion of the frame's reference writes, and is free when both are released. ``inu_rx`` drops a context at once when it releases a long frame without a short partner.
 

@@ -259,7 +259,7 @@ The bypass after a bad frame holds where the frame before recorded its classes b
    * - W1. A ring error of a frame whose context has been granted again. Default build, 64x8 frames, stagger 4, line pairs of 150 cycles, long starts of frame 1,300 cycles apart, the temporal filter on, write responses 450 cycles after the write. The memory holds the reference write responses (ID 1) from the first reference row of frame f-2 until 200 cycles after the long start of frame of g, so f-2 and f-1 keep their contexts. Frame f sends only its long exposure and is released with ``MISSING`` when its line 6 ends (S + 3 lines unpaired), about 930 cycles after its start of frame. Its context x is free at once, while the burst of line 6 is still to be written (interface note, Requests that meet). The long start of frame of g, at 1,300 cycles, finds x the only free context and takes it. The write of line 6 is answered with ``SLVERR`` at about 1,400 cycles, and ``inu_stg`` reports ``RING_ERR`` for x. The late path is that of ``inu_rx`` alone (architecture note, Errors), so ``inu_csr`` records the class on x. g, a whole frame, leaves with the frame error bit set and ``RING_ERR`` in ``FRAME_STATUS``, and the temporal filter finds it bad, so g+1 bypasses. The interface note (Requests that meet) counts the error for f and records it on no frame, and in the grant cycle itself its row for an error event in the allocation cycle loses it instead. Ring read data of a cut frame that return after the frame has left take the same path.
      - medium
      - Report an error on a ring burst whose context has been granted again through the late count, as ``inu_rx`` does. A bit per outstanding ring burst, set when its context is granted, marks the error as late, and ``inu_stg`` keeps one bit per context so that it counts ``RING_ERR`` once for that frame. The cheaper way is to record no class for such an error and say so in the interface note, as for reference reads after their frame. Either way the row for an error event in the allocation cycle must say which units it still applies to.
-     - Open
+     - Fixed. ``inu_stg`` sees the grants and counts such an error without a context (architecture note, Errors), with two marks a context so that two frames of one context are counted apart. The interface row for an error event in the allocation cycle now names the frame it belongs to. ``ring_werr_after_regrant`` (this case at 82x10 frames) and ``ring_rerr_after_regrant`` (dropped reads of a cut frame) failed before the fix and pass, and ``ring_werr_after_two_regrants`` failed with one mark a context and passes.
    * - W2. A frame accepted before a disable reaches the filter after the enable. Default build, 64x8 frames, stagger 2, line pairs of 150 cycles, long starts of frame 1,300 cycles apart, the temporal filter on, the spatial filter off. The memory holds the reference write responses (ID 1) from the first reference row of frame a-2. a-1 reads a-2's buffer, so its row 0 read waits, its first beat stays at the head of the filter's input FIFO, and a waits behind it. ``ENABLE`` is cleared after the short start of frame of a and set again after that of a+1, so both starts of frame of a+1 are discarded. The memory then answers the held writes, a-1 passes, and a reaches the filter after the rise, takes the mark and bypasses, though it follows a-1 directly. a+2, the first frame accepted after ``ENABLE`` was set, finds the mark taken and a good frame before it, and is filtered against the reference that a wrote before the disable, with a+1 missing between them. That reference is what the bypass after enable of the requirements keeps out of the filter, and the rule before this change (the first frame to take a context after the rise) bypassed a+2 here. Which frame bypasses also rests on when a frame reaches the filter, which the ports do not show, so for a frame still in the block at the rise the notes give no outcome that can be checked at the ports.
      - medium
      - Let only a frame whose context was granted after the rise take the mark. ``inu_tnr`` already sees every grant. It keeps a bit per context, set at a grant while the mark is armed and cleared at a grant otherwise, and the first frame to reach the filter with its bit set bypasses and disarms the mark. A frame granted before the rise neither takes nor needs the mark, and a long frame released without a partner still leaves it to the next frame. The bypassed frame then follows from the starts of frame and the ``ENABLE`` write alone (interface note, Requests that meet).

@@ -35,7 +35,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
-- Two frames that hold one context in turn, each with ring writes or reads still in flight when the context is granted to the next frame, share one record of whether ``RING_ERR`` has been counted for them. A late ring error of the first of them is then counted even if that frame had recorded the class, so ``ERR_CNT`` can count one frame twice. It needs three grants of one context within one memory round trip, and no case reaches it (architecture note, Errors).
+- ``inu_stg`` keeps two marks a context for ring errors that return after their frame's context has been granted again (architecture note, Errors). When three frames with ring lines hold one context in turn and a line of the first is still in flight at the third grant, a late error of the first is checked against the record of the second, so it is counted although the first had recorded the class, or not at all when the second had. It needs three grants of one context within one memory round trip, each ending a frame with ring lines, and no case reaches it.
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
 - No case reaches the drop of reads ahead when the frame before ends with fewer lines than ``HEIGHT`` (``ahead_lost_o`` of ``inu_tnr_rd``). Such a frame is cut or has overflowed, and its class reaches the context bits within the 15 cycles that the frame control waits after the next frame's short start of frame or the end of a long frame, so the next frame does not read ahead. The 15 cycles are a margin chosen by hand, not a bound taken from the RTL of ``inu_rx`` and ``inu_csr``. Only ``tnr_ref.m`` of ``make model`` checks the drop.
