@@ -35,7 +35,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
-- A ring write or read error that comes back after its frame's context has been granted to a later frame is recorded on that later frame, which then leaves with the frame error bit and makes the frame after it bypass the temporal filter (design review, Review of the short last line, late classes and the bypass decisions, W1, open). Only the classes of ``inu_rx`` take the late count that the interface note (Requests that meet) describes. No case of the suite reaches it.
+- A ring write or read error that comes back after its frame's context has been granted to a later frame is counted by ``inu_stg`` without a context (design review, Review of the short last line, late classes and the bypass decisions, W1). The ``inu_stg`` unit testbench checks this around the grant (``ring_late_write``, ``ring_late_read``), but no top-level case reaches it. ``inu_stg`` keeps one such record per context, and each grant overwrites it with what the frame that gave the context up had, so a ring error that outlives two grants of its context is not counted once for its frame as the interface note (Requests that meet) states. In ``unit/stg/stg_regrant`` two long frames without a partner take context 0 in turn, 1,300 cycles apart, while the write responses of their last lines wait, and a third frame takes context 0. Both last lines then fail. The first frame is counted against the record of the second, and the second frame is not counted. In its second run only the first frame fails, on its first line, which ``err_o`` reports, and on its last line, which is then counted as well.
 - Whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context ``inu_csr`` grants to the next frame, which the notes do not state (design review, W3, open).
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.

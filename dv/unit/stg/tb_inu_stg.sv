@@ -6,6 +6,7 @@ module tb_inu_stg;
   parameter int unsigned IN_BITS = 12;
   parameter int unsigned MAX_STAGGER = 64;
   parameter int unsigned SMALL = 0;  // 1: the short test of the other builds
+  parameter int unsigned REGRANT = 0;  // 1: only the ring errors that outlive two grants
 
   localparam int unsigned BeatW = 2 * IN_BITS;
   localparam int unsigned Pitch = (MAX_WIDTH * IN_BITS + 2047) / 2048;
@@ -45,6 +46,8 @@ module tb_inu_stg;
   logic pair_valid;
   inu_pair_beat_t pair;
   logic pair_ready;
+  logic grant;
+  logic [CtxW-1:0] grant_ctx;
   inu_err_evt_t err_evt;
   logic [1:0] ring_late;
   logic [ColW-1:0] sfifo_level;
@@ -86,8 +89,8 @@ module tb_inu_stg;
       .pair_valid_o  (pair_valid),
       .pair_o        (pair),
       .pair_ready_i  (pair_ready),
-      .grant_i       (1'b0),
-      .grant_ctx_i   ('0),
+      .grant_i       (grant),
+      .grant_ctx_i   (grant_ctx),
       .err_o         (err_evt),
       .err_late_o    (ring_late),
       .sfifo_level_o (sfifo_level)
@@ -134,10 +137,12 @@ module tb_inu_stg;
   int wait_gap;  // and for this many cycles after that
   longint wait_until;
   int errors = 0;
+  string first_error = "";
   longint unsigned cycle = 0;
 
   task automatic fail(input string msg);
     errors++;
+    if (errors == 1) first_error = msg;
     $display("ERROR at cycle %0d: %s", cycle, msg);
     if (errors > 20) begin
       $display("TEST FAILED: too many errors");
@@ -167,6 +172,10 @@ module tb_inu_stg;
   bit u_drain[MaxU];  // short frame waits until the short FIFO has drained
   bit u_early[MaxU];  // short frame without a long one, started while the long frame before runs
   bit u_end[MaxU];  // a discarded short start of frame follows the short frame
+  int u_ctx[MaxU];  // frame context, granted by the bench in allocator runs
+  bit u_granted[MaxU];
+  bit force_werr[MaxU][MaxH];  // every write burst of the line fails
+  bit force_rerr[MaxU][MaxH];  // every read burst of the line fails
   int u_cut_beats_l[MaxU][MaxH];  // beats of a long line cut short, 0 for a whole line
   int u_cut_beats_s[MaxU][MaxH];  // beats of a short line ended early, 0 for a whole line
 
@@ -200,7 +209,11 @@ module tb_inu_stg;
       s_partner[u] = -1;
       u_out_done[u] = 0;
       l_paired[u] = 0;
+      u_ctx[u] = u % 3;
+      u_granted[u] = 0;
       for (int n = 0; n < MaxH; n++) begin
+        force_werr[u][n] = 0;
+        force_rerr[u][n] = 0;
         l_ok[u][n] = 0;
         l_wfail[u][n] = 0;
         s_beats[u][n] = 0;
@@ -237,6 +250,73 @@ module tb_inu_stg;
     end
   endfunction
 
+  // CONTEXT ALLOCATOR
+  // In allocator runs the bench grants contexts as inu_csr does, the lowest free one first. A
+  // grant comes in the cycle before the start of frame beat that takes it reaches inu_stg. A
+  // context is freed free_delay cycles after its frame's end of frame has left inu_stg, and two
+  // cycles after the release event of a long frame without a partner.
+  bit alloc_on;
+  int free_delay;
+  int min_sof_gap;  // cycles from one long grant to the next
+  int sof_gate_u;  // the long start of frame of this unit waits for sof_gate_until
+  longint sof_gate_until;
+  longint last_long_grant;
+  int grant_unit;  // unit of the grant on grant_i, for the scoreboard
+  bit ctx_busy[CtxN];
+  int ctx_unit[CtxN];
+  longint ctx_free_at[CtxN];  // -1 while no release is due
+  bit grant_wait_l;  // the granted start of frame beat goes out in the next cycle
+  bit grant_wait_s;
+  int release_u;
+  longint grant_at[MaxU];
+
+  function automatic int lowest_free();
+    for (int c = 0; c < CtxN; c++) begin
+      if (!ctx_busy[c] || (ctx_free_at[c] >= 0 && longint'(cycle) >= ctx_free_at[c])) return c;
+    end
+    return -1;
+  endfunction
+
+  task automatic grant_context(input int u);
+    int c;
+    c = lowest_free();
+    u_ctx[u] = c;
+    u_granted[u] = 1;
+    grant_at[u] = longint'(cycle);
+    ctx_busy[c] = 1;
+    ctx_unit[c] = u;
+    ctx_free_at[c] = -1;
+    grant <= 1'b1;
+    grant_ctx <= CtxW'(c);
+    grant_unit <= u;
+    ctx_cfg[c].width <= ColW'(2 * u_w[u]);
+    ctx_cfg[c].height <= RowW'(u_h[u]);
+  endtask
+
+  task automatic free_context(input int u, input int delay);
+    int c;
+    if (!alloc_on || !u_granted[u]) return;
+    c = u_ctx[u];
+    if (!ctx_busy[c] || ctx_unit[c] != u || ctx_free_at[c] >= 0) begin
+      fail($sformatf("unit %0d frees context %0d, which it does not hold", u, c));
+      return;
+    end
+    ctx_free_at[c] = longint'(cycle) + longint'(delay);
+  endtask
+
+  task automatic alloc_clear();
+    for (int c = 0; c < CtxN; c++) begin
+      ctx_busy[c] = 0;
+      ctx_unit[c] = -1;
+      ctx_free_at[c] = -1;
+    end
+    grant_wait_l = 0;
+    grant_wait_s = 0;
+    sof_gate_u = -1;
+    sof_gate_until = 0;
+    last_long_grant = -1;
+  endtask
+
   // MEMORY MODEL
   // Write data reach the array only with their response, so a read issued
   // ahead of the response returns stale data and fails the compare.
@@ -261,6 +341,8 @@ module tb_inu_stg;
     bit err;
     longint due;
     int slot;
+    int own_u;
+    int own_n;
   } rburst_t;
 
   longint unsigned wq_addr[$];
@@ -272,6 +354,20 @@ module tb_inu_stg;
   int rbeat;
   longint last_wdue;
   longint last_rdue;
+
+  // The write response of one line, or the read data of one line, wait at the head of their
+  // queue until the release cycle, and the unit of each answer goes beside it to the scoreboard.
+  int wrsp_hold_u = -1;
+  int wrsp_hold_n = -1;
+  longint wrsp_release;
+  bit wrsp_held;
+  int rdat_hold_u = -1;
+  int rdat_hold_n = -1;
+  longint rdat_release;
+  bit rdat_held;
+  bit rdat_due;
+  int wr_rsp_unit;
+  int rd_dat_unit;
 
   function automatic int rand_range(input int lo, input int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -337,7 +433,11 @@ module tb_inu_stg;
           wpop_cur.own_u = owner_u.exists(slot) ? owner_u[slot] : -1;
           wpop_cur.own_n = owner_n.exists(slot) ? owner_n[slot] : -1;
           wpop_cur.err   = (rand_range(0, 999) < p_werr);
-          wpop_cur.due   = cycle + rand_range(lat_min, lat_max);
+          if (wpop_cur.own_u >= 0 && wpop_cur.own_u < MaxU && wpop_cur.own_n >= 0 &&
+              wpop_cur.own_n < MaxH) begin
+            if (force_werr[wpop_cur.own_u][wpop_cur.own_n]) wpop_cur.err = 1;
+          end
+          wpop_cur.due = cycle + rand_range(lat_min, lat_max);
           if (wpop_cur.due < last_wdue) wpop_cur.due = last_wdue;
           last_wdue = wpop_cur.due;
           wrsp_q.push_back(wpop_cur);
@@ -354,11 +454,15 @@ module tb_inu_stg;
       // write responses, in order
       wr_rsp_valid <= 1'b0;
       wr_rsp_err <= 1'b0;
-      if (wrsp_q.size() != 0 && wrsp_q[0].due <= longint'(cycle)) begin
+      wrsp_held = wrsp_q.size() != 0 && wrsp_q[0].due <= longint'(cycle) &&
+          wrsp_hold_u >= 0 && wrsp_q[0].own_u == wrsp_hold_u &&
+          wrsp_q[0].own_n == wrsp_hold_n && longint'(cycle) < wrsp_release;
+      if (wrsp_q.size() != 0 && wrsp_q[0].due <= longint'(cycle) && !wrsp_held) begin
         wburst_t b;
         b = wrsp_q.pop_front();
         wr_rsp_valid <= 1'b1;
         wr_rsp_err   <= b.err;
+        wr_rsp_unit  <= b.own_u;
         pend_writes[b.addr]--;
         if (b.err) begin
           if (b.own_u >= 0 && b.own_u < MaxU && b.own_n >= 0 && b.own_n < MaxH) begin
@@ -399,7 +503,12 @@ module tb_inu_stg;
         end
         if (pend_reads.exists(slot)) pend_reads[slot]++;
         else pend_reads[slot] = 1;
-        r.err = (rand_range(0, 999) < p_rerr);
+        r.err   = (rand_range(0, 999) < p_rerr);
+        r.own_u = owner_u.exists(slot) ? owner_u[slot] : -1;
+        r.own_n = owner_n.exists(slot) ? owner_n[slot] : -1;
+        if (r.own_u >= 0 && r.own_u < MaxU && r.own_n >= 0 && r.own_n < MaxH) begin
+          if (force_rerr[r.own_u][r.own_n]) r.err = 1;
+        end
         r.due = cycle + rand_range(lat_min, lat_max) + rd_lat_add;
         if (r.due < last_rdue) r.due = last_rdue;
         last_rdue = r.due;
@@ -435,8 +544,13 @@ module tb_inu_stg;
 
       // read data, in order, with gaps
       rd_dat_valid <= 1'b0;
-      if (rq.size() != 0 && rq[0].due <= longint'(cycle) && rand_range(0, 99) < p_mem_ready) begin
+      rdat_held = rq.size() != 0 && rq[0].due <= longint'(cycle) && rbeat == 0 &&
+          rdat_hold_u >= 0 && rq[0].own_u == rdat_hold_u && rq[0].own_n == rdat_hold_n &&
+          longint'(cycle) < rdat_release;
+      rdat_due = rq.size() != 0 && rq[0].due <= longint'(cycle) && !rdat_held;
+      if (rdat_due && rand_range(0, 99) < p_mem_ready) begin
         rd_dat_valid <= 1'b1;
+        rd_dat_unit  <= rq[0].own_u;
         rd_dat.data  <= rq[0].data[rbeat];
         rd_dat.err   <= rq[0].err;
         rd_dat.last  <= (rbeat == 15);
@@ -483,7 +597,15 @@ module tb_inu_stg;
     if (ln == 0) begin
       // the previous unit's short frame has started and its context is free
       if (lu > 0 && u_short[lu-1] && s_started[lu-1] == 0) return 0;
-      if (lu >= 3 && !u_out_done[lu-3]) return 0;
+      if (!alloc_on) begin
+        if (lu >= 3 && !u_out_done[lu-3]) return 0;
+      end else if (!u_granted[lu]) begin
+        if (lowest_free() < 0) return 0;
+        if (lu == sof_gate_u && longint'(cycle) < sof_gate_until) return 0;
+        if (last_long_grant >= 0 && longint'(cycle) - last_long_grant < longint'(min_sof_gap)) begin
+          return 0;
+        end
+      end
     end
     if (u_short[lu] && ln >= u_s[lu] + 2 && !s_finished[lu]) begin
       if (s_started[lu] < ln - u_s[lu] - 1) return 0;
@@ -498,7 +620,11 @@ module tb_inu_stg;
     if (sc != 0) return 1;
     if (u_early[su] && sn == 0 && (wait_until < 0 || longint'(cycle) < wait_until)) return 0;
     if (sn == 0) begin
-      if (su >= 3 && !u_out_done[su-3]) return 0;
+      if (!alloc_on) begin
+        if (su >= 3 && !u_out_done[su-3]) return 0;
+      end else if (!u_long[su] && !u_granted[su] && lowest_free() < 0) begin
+        return 0;
+      end
       if (u_drain[su] && sfifo_level > 16) return 0;
       if (!u_long[su]) begin
         // no long frame of this unit: wait until earlier long frames are done
@@ -515,6 +641,8 @@ module tb_inu_stg;
   endfunction
 
   task automatic drive_idle();
+    grant <= 1'b0;
+    grant_unit <= -1;
     lng_valid <= 1'b0;
     sht_valid <= 1'b0;
     sht_end <= 1'b0;
@@ -583,6 +711,12 @@ module tb_inu_stg;
 
     skip_empty_units();
 
+    // A granted start of frame beat follows its grant in the next cycle, as at the top.
+    if ((grant_wait_l || grant_wait_s) &&
+        (abort_pending || release_pending || close_pending || end_pending)) begin
+      fail("a frame event delays a start of frame after its grant");
+    end
+
     // pending frame events go out alone
     if (abort_pending) begin
       lng_abort <= 1'b1;
@@ -592,6 +726,7 @@ module tb_inu_stg;
     if (release_pending) begin
       fev <= '{kind: FEV_LNG_RELEASE, ctx: '0};
       release_pending = 0;
+      free_context(release_u, 2);
       return;
     end
     if (close_pending) begin
@@ -604,25 +739,40 @@ module tb_inu_stg;
       end_pending = 0;
       return;
     end
-    if (rand_range(0, 99) < p_idle) return;
+    if (grant_wait_l || grant_wait_s) begin
+      pick_l = grant_wait_l;
+      grant_wait_l = 0;
+      grant_wait_s = 0;
+    end else begin
+      if (rand_range(0, 99) < p_idle) return;
 
-    // skip the dropped rest of a long line
-    can_l = long_gate();
-    can_s = short_gate();
-    if (!can_l && !can_s) return;
-    pick_l = can_l && (!can_s || rand_range(0, 1) == 0);
+      // skip the dropped rest of a long line
+      can_l = long_gate();
+      can_s = short_gate();
+      if (!can_l && !can_s) return;
+      // a gated start of frame goes first, so that its grant falls in the set cycle
+      pick_l = can_l && (!can_s || rand_range(0, 1) == 0 || (lu == sof_gate_u && ln == 0));
+    end
 
     if (pick_l) begin
       inu_raw_beat_t b;
       int beats;
       beats = (u_cut_beats_l[lu][ln] != 0) ? u_cut_beats_l[lu][ln] : u_w[lu];
       if (lc == 0) begin
-        l_muted = 0;
         if (ln == 0) begin
-          ctx_cfg[lu%3].width  <= ColW'(2 * u_w[lu]);
-          ctx_cfg[lu%3].height <= RowW'(u_h[lu]);
+          if (alloc_on && !u_granted[lu]) begin
+            grant_context(lu);
+            last_long_grant = longint'(cycle);
+            grant_wait_l = 1;
+            return;
+          end
+          if (!alloc_on) begin
+            ctx_cfg[lu%3].width  <= ColW'(2 * u_w[lu]);
+            ctx_cfg[lu%3].height <= RowW'(u_h[lu]);
+          end
           latest_long = lu;
         end
+        l_muted = 0;
         l_started[lu]++;
       end
       b = '0;
@@ -631,7 +781,7 @@ module tb_inu_stg;
       b.sof = (ln == 0 && lc == 0);
       b.sol = (lc == 0);
       b.eol = (lc == u_w[lu] - 1);
-      b.ctx = CtxW'(lu % 3);
+      b.ctx = CtxW'(u_ctx[lu]);
       if (!l_muted) begin
         lng_valid <= 1'b1;
         lng_beat  <= b;
@@ -650,8 +800,10 @@ module tb_inu_stg;
         l_done_lines[lu] = ln;
         if (lu == wait_u && ln == wait_n) wait_until = longint'(cycle) + wait_gap;
         if (ln == u_lines_l[lu]) begin
-          if (!u_short[lu]) release_pending = 1;
-          else if (u_close[lu]) close_pending = 1;
+          if (!u_short[lu]) begin
+            release_pending = 1;
+            release_u = lu;
+          end else if (u_close[lu]) close_pending = 1;
           l_finished[lu] = 1;
           lu++;
           ln = 0;
@@ -667,7 +819,7 @@ module tb_inu_stg;
       b.sof = (sn == 0 && sc == 0);
       b.sol = (sc == 0);
       b.eol = (sc == beats - 1);
-      b.ctx = CtxW'(su % 3);
+      b.ctx = CtxW'(u_ctx[su]);
       if (b.sof) begin
         // pairing as the ingress does it
         int lat;
@@ -680,12 +832,19 @@ module tb_inu_stg;
             l_done_lines[lat] <= u_s[su] + 2) begin
           l_paired[lat] = 1;
           s_partner[su] = lat;
-          fev <= '{kind: FEV_SHT_PAIR, ctx: CtxW'(lat % 3)};
-          b.ctx = CtxW'(lat % 3);
+          fev <= '{kind: FEV_SHT_PAIR, ctx: CtxW'(u_ctx[lat])};
+          b.ctx = CtxW'(u_ctx[lat]);
         end else begin
+          if (alloc_on && !u_granted[su]) begin
+            // one context a unit in these runs
+            if (u_long[su]) fail($sformatf("unit %0d: short frame without its long frame", su));
+            grant_context(su);
+            grant_wait_s = 1;
+            return;
+          end
           s_partner[su] = -1;
-          fev <= '{kind: FEV_SHT_ABSENT, ctx: CtxW'(su % 3)};
-          if (!u_long[su]) begin
+          fev <= '{kind: FEV_SHT_ABSENT, ctx: CtxW'(u_ctx[su])};
+          if (!alloc_on && !u_long[su]) begin
             ctx_cfg[su%3].width  <= ColW'(2 * u_w[su]);
             ctx_cfg[su%3].height <= RowW'(u_h[su]);
           end
@@ -785,7 +944,7 @@ module tb_inu_stg;
           exp.sof  = (cr == 0 && cc == 0);
           exp.eol  = (cc == u_w[cu] - 1);
           exp.eof  = exp.eol && (cr == last_row);
-          exp.ctx  = CtxW'((g >= 0) ? g % 3 : cu % 3);
+          exp.ctx  = CtxW'((g >= 0) ? u_ctx[g] : u_ctx[cu]);
           if (pair !== exp) begin
             fail($sformatf(
                  "unit %0d row %0d col %0d: got lng %h %h sht %h %h abs %0d sof %0d eol %0d eof %0d ctx %0d, expected lng %h %h sht %h %h abs %0d sof %0d eol %0d eof %0d ctx %0d",
@@ -822,6 +981,7 @@ module tb_inu_stg;
             cc = 0;
             cr++;
             if (exp.eof) begin
+              free_context(cu, free_delay);
               u_out_done[cu] = 1;
               cu++;
               cr = 0;
@@ -863,8 +1023,142 @@ module tb_inu_stg;
       ring_err_events++;
       if (err_evt.bits != (inu_err_t'(1) << ERR_RING)) fail("error event of a wrong class");
     end
-    // no context is granted here, so no error is late
-    if (rst_ni && (ring_late != '0)) fail("late ring error without a grant");
+    // without grants no error is late
+    if (rst_ni && !alloc_on && (ring_late != '0)) fail("late ring error without a grant");
+  end
+
+  // RING ERROR SCOREBOARD
+  // Each ring error that the memory gives is owed by the unit whose line it hit, as the bench
+  // wrote and read it. While the unit holds its context, or until that context is granted to a
+  // later unit, the error leaves on err_o with that context. Once the context has been granted
+  // again, the unit is counted on err_late_o, once, and only if err_o never named it. Owed
+  // errors must be settled within LateWait cycles. Signals are sampled as inu_stg takes them.
+  localparam int unsigned LateWait = 16;
+  int sb_owner[CtxN];  // unit of the last grant of each context
+  int ob_count[MaxU];  // errors owed
+  longint ob_first[MaxU];
+  longint ob_late_from[MaxU];  // cycle from which a count is owed, -1 while none
+  bit sb_lost[MaxU];  // context granted to a later unit
+  bit sb_sent[MaxU];  // err_o named the unit
+  bit sb_late[MaxU];  // counted on err_late_o
+  int sb_raised;
+  int sb_events;
+  int sb_counts;
+  int sb_quiet;  // errors of units already counted, which count nothing more
+  int sb_freed;  // err_o events of units that had freed their context
+
+  task automatic sb_clear();
+    for (int c = 0; c < CtxN; c++) sb_owner[c] = -1;
+    for (int u = 0; u < MaxU; u++) begin
+      ob_count[u] = 0;
+      ob_first[u] = -1;
+      ob_late_from[u] = -1;
+      sb_lost[u] = 0;
+      sb_sent[u] = 0;
+      sb_late[u] = 0;
+    end
+    sb_raised = 0;
+    sb_events = 0;
+    sb_counts = 0;
+    sb_quiet  = 0;
+    sb_freed  = 0;
+  endtask
+
+  task automatic sb_settle(input int u);
+    ob_count[u] = 0;
+    ob_first[u] = -1;
+    ob_late_from[u] = -1;
+  endtask
+
+  // the unit's context has gone, so what it owes is a count or nothing
+  task automatic sb_owe_late(input int u, input longint t);
+    if (ob_count[u] == 0) return;
+    if (sb_sent[u] || sb_late[u]) begin
+      sb_quiet += ob_count[u];
+      sb_settle(u);
+    end else if (ob_late_from[u] < 0) begin
+      ob_late_from[u] = t;
+    end
+  endtask
+
+  task automatic sb_raise(input int u, input longint t);
+    if (u < 0 || u >= MaxU || !u_granted[u]) begin
+      fail($sformatf("ring error on a line of no granted unit (%0d)", u));
+      return;
+    end
+    sb_raised++;
+    ob_count[u]++;
+    if (ob_first[u] < 0) ob_first[u] = t;
+    if (sb_lost[u]) sb_owe_late(u, t);
+  endtask
+
+  always @(posedge clk_i) begin
+    longint t;
+    t = longint'(cycle);
+    if (rst_ni && alloc_on) begin
+      // A grant takes the context from the cycle after it, so err_o in the cycle of the grant
+      // still names the unit before.
+      if (err_evt.valid) begin
+        int h;
+        h = sb_owner[err_evt.ctx];
+        if (h < 0 || ob_count[h] == 0 || sb_lost[h]) begin
+          fail($sformatf(
+               "err_o names context %0d of unit %0d, which owes no ring error", err_evt.ctx, h));
+        end else begin
+          sb_settle(h);
+          sb_sent[h] = 1;
+          sb_events++;
+          if (ctx_free_at[err_evt.ctx] >= 0 && t > ctx_free_at[err_evt.ctx]) sb_freed++;
+        end
+      end
+
+      // each count settles one unit that owes one
+      if (ring_late != '0) begin
+        int left;
+        left = int'(ring_late);
+        for (int u = 0; u < MaxU && left > 0; u++) begin
+          if (ob_count[u] != 0 && ob_late_from[u] >= 0 && ob_late_from[u] < t) begin
+            sb_settle(u);
+            sb_late[u] = 1;
+            sb_counts++;
+            left--;
+          end
+        end
+        if (left != 0) begin
+          fail($sformatf("late count of %0d, %0d above the units that owe one", ring_late, left));
+        end
+      end
+
+      // a grant takes the context from its last unit
+      if (grant) begin
+        int p;
+        p = sb_owner[grant_ctx];
+        if (p >= 0) begin
+          sb_lost[p] = 1;
+          sb_owe_late(p, t);
+        end
+        sb_owner[grant_ctx] = grant_unit;
+      end
+
+      // errors that inu_stg takes in this cycle
+      if (wr_rsp_valid && wr_rsp_err) sb_raise(wr_rsp_unit, t);
+      if (rd_dat_valid && rd_dat.last && rd_dat.err) sb_raise(rd_dat_unit, t);
+
+      for (int u = 0; u < MaxU; u++) begin
+        if (ob_count[u] != 0) begin
+          longint since;
+          since = (ob_late_from[u] >= 0) ? ob_late_from[u] : ob_first[u];
+          if (t - since > longint'(LateWait)) begin
+            fail($sformatf(
+                 "ring error of unit %0d (cycle %0d) neither on err_o nor counted late",
+                 u,
+                 ob_first[u]
+                 ));
+            sb_settle(u);
+          end
+        end
+      end
+    end
   end
 
   // SCENARIOS
@@ -946,6 +1240,238 @@ module tb_inu_stg;
     end
   endtask
 
+  // LATE RING ERRORS
+  localparam longint Never = longint'(1) << 60;
+  int withheld_seen;  // an err_o event held back in the cycle after its context's grant
+  int pend_at_grant_seen;  // an error waiting for a context as it is granted
+  int old_sent_runs;  // runs whose released frame was named on err_o just before the grant
+  int old_late_runs;  // runs whose released frame was counted late
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.err_withheld) withheld_seen++;
+    if (rst_ni && u_dut.grant_q && u_dut.err_pend_q[u_dut.grant_ctx_q]) pend_at_grant_seen++;
+  end
+
+  task automatic alloc_begin(input int gap);
+    do_reset(4);
+    new_scenario();
+    alloc_clear();
+    sb_clear();
+    alloc_on = 1;
+    free_delay = 20;
+    min_sof_gap = gap;
+    p_idle = 0;
+    p_ready = 100;
+    p_mem_ready = 100;
+    lat_min = 20;
+    lat_max = 60;
+    wrsp_hold_u = -1;
+    wrsp_release = 0;
+    rdat_hold_u = -1;
+    rdat_release = 0;
+  endtask
+
+  task automatic alloc_end(input string name);
+    wait_ring_empty(name);
+    repeat (LateWait + 2) @(posedge clk_i);
+    for (int u = 0; u < MaxU; u++) begin
+      if (ob_count[u] != 0) fail($sformatf("%s: unit %0d still owes a ring error", name, u));
+    end
+    $display(
+        "%s: %0d ring errors, %0d err_o events (%0d after the context was freed), %0d units counted late, %0d errors of units already counted",
+        name, sb_raised, sb_events, sb_freed, sb_counts, sb_quiet);
+    alloc_on = 0;
+    wrsp_hold_u = -1;
+    rdat_hold_u = -1;
+  endtask
+
+  // Waits until the held answer, a free context 0 and the long start of frame of unit
+  // sof_gate_u are all there, then lets that start of frame take context 0 at a set cycle.
+  task automatic meet_grant(input string name, input bit read, output longint at);
+    int waited;
+    waited = 0;
+    while (!((read ? rdat_held : wrsp_held) && lowest_free() == 0 && lu == sof_gate_u &&
+             ln == 0 && lc == 0 && !(u_short[lu-1] && s_started[lu-1] == 0)) && waited < 5000) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (waited == 5000) fail($sformatf("%s: the held answer never met a free context 0", name));
+    at = longint'(cycle) + 24;
+    sof_gate_until = at;
+  endtask
+
+  task automatic show_old(input string name);
+    string outcome;
+    if (sb_late[0]) outcome = "counted late";
+    else if (sb_sent[0]) outcome = "named on err_o";
+    else outcome = "not seen";
+    $display("%s: unit 0 %s", name, outcome);
+  endtask
+
+  // Unit 0 is a long frame without a partner on context 0, released at S + 3 lines while the
+  // write response of its last line (kind 0 and 2) or last two lines (kind 1) is held. Unit 1
+  // takes context 0 again, and the held response arrives offset cycles after that grant. Unit
+  // 1 then has a write and a read error of its own. With kind 2 err_o has already named unit 0
+  // for its first line.
+  task automatic late_write_run(input int kind, input int offset);
+    string  name;
+    longint at;
+    name = $sformatf("ring_late_write_%0d_%0d", kind, offset);
+    alloc_begin(0);
+    add_unit(1, 0, 1, 32, 8);
+    force_werr[0][3] = 1;
+    if (kind == 1) force_werr[0][2] = 1;
+    if (kind == 2) force_werr[0][0] = 1;
+    add_unit(1, 1, 1, 32, 6);
+    force_werr[1][1] = 1;
+    force_rerr[1][3] = 1;
+    add_unit(1, 1, 0, 32, 6);
+    wrsp_hold_u = 0;
+    wrsp_hold_n = (kind == 1) ? 2 : 3;
+    wrsp_release = Never;
+    sof_gate_u = 1;
+    sof_gate_until = Never;
+    fork
+      run_units(name);
+      begin
+        meet_grant(name, 0, at);
+        wrsp_release = at + longint'(offset);
+      end
+    join
+    if (u_ctx[1] != 0 || grant_at[1] != at) begin
+      fail($sformatf(
+           "%s: unit 1 took context %0d at %0d, not 0 at %0d", name, u_ctx[1], grant_at[1], at));
+    end
+    if (!sb_sent[1]) fail($sformatf("%s: err_o never named unit 1", name));
+    if (kind != 2 && offset >= 0 && !sb_late[0]) begin
+      fail($sformatf("%s: unit 0 not counted late", name));
+    end
+    if (kind == 0 && sb_sent[0]) old_sent_runs++;
+    if (sb_late[0]) old_late_runs++;
+    show_old(name);
+    alloc_end(name);
+  endtask
+
+  // Unit 0 (context 0) is cut after four short lines while the reads of its long lines 4 and 5
+  // are in flight, and both fail. The data of line 4 are held until unit 2 has taken context 0
+  // again, and end offset cycles after that grant. Unit 2 then has a write and a read error of
+  // its own.
+  task automatic late_read_run(input int offset);
+    string  name;
+    longint at;
+    name = $sformatf("ring_late_read_%0d", offset);
+    alloc_begin(0);
+    add_unit(1, 1, 1, 32, 10);
+    u_lines_s[0] = 4;
+    force_rerr[0][4] = 1;
+    force_rerr[0][5] = 1;
+    add_unit(1, 1, 1, 32, 6);
+    add_unit(1, 1, 1, 32, 6);
+    force_werr[2][0] = 1;
+    force_rerr[2][2] = 1;
+    add_unit(1, 1, 0, 32, 6);
+    rdat_hold_u = 0;
+    rdat_hold_n = 4;
+    rdat_release = Never;
+    sof_gate_u = 2;
+    sof_gate_until = Never;
+    fork
+      run_units(name);
+      begin
+        meet_grant(name, 1, at);
+        rdat_release = at + longint'(offset) - 15;  // the error is taken with the last beat
+      end
+    join
+    if (u_ctx[2] != 0 || grant_at[2] != at) begin
+      fail($sformatf(
+           "%s: unit 2 took context %0d at %0d, not 0 at %0d", name, u_ctx[2], grant_at[2], at));
+    end
+    if (!sb_sent[2]) fail($sformatf("%s: err_o never named unit 2", name));
+    if (offset >= 0 && !sb_late[0]) fail($sformatf("%s: unit 0 not counted late", name));
+    if (sb_late[0]) old_late_runs++;
+    show_old(name);
+    alloc_end(name);
+  endtask
+
+  // Two long frames without a partner take context 0 in turn, 1,300 cycles apart, while the
+  // write responses of their last lines wait, and unit 2 takes context 0 a third time. The
+  // responses arrive after that grant. With kind 0 both frames failed and each must be counted
+  // once. With kind 1 only unit 0 failed, and err_o named it for its first line already.
+  task automatic late_twice_run(input int kind);
+    string name;
+    name = $sformatf("ring_late_twice_%0d", kind);
+    alloc_begin(1300);
+    add_unit(1, 0, 1, 32, 8);
+    force_werr[0][3] = 1;
+    if (kind == 1) force_werr[0][0] = 1;
+    add_unit(1, 0, 1, 32, 8);
+    if (kind == 0) force_werr[1][3] = 1;
+    add_unit(1, 1, 1, 32, 6);
+    add_unit(1, 1, 0, 32, 6);
+    wrsp_hold_u  = 0;
+    wrsp_hold_n  = 3;
+    wrsp_release = Never;
+    fork
+      run_units(name);
+      begin
+        while (!u_granted[2]) @(posedge clk_i);
+        repeat (20) @(posedge clk_i);
+        wrsp_release = longint'(cycle);
+      end
+    join
+    if (u_ctx[1] != 0 || u_ctx[2] != 0) begin
+      fail($sformatf("%s: context 0 not taken three times", name));
+    end
+    alloc_end(name);
+  endtask
+
+  // Random ring errors with the bench's allocator on frames cut short, long frames without a
+  // partner and a short frame without a long one, and errors on the last lines of the released
+  // frames and the lines after each cut. No two of these frames follow each other, so no error
+  // outlives two grants of its context.
+  task automatic late_random_run();
+    alloc_begin(0);
+    p_idle = 10;
+    p_ready = 70;
+    p_mem_ready = 90;
+    p_werr = 150;
+    p_rerr = 150;
+    lat_min = 60;
+    lat_max = 200;
+    add_unit(1, 1, 1, 32, 8);
+    u_lines_s[0] = 5;
+    for (int n = 5; n < 8; n++) force_rerr[0][n] = 1;
+    add_unit(1, 0, 1, 32, 8);
+    force_werr[1][3] = 1;
+    add_unit(1, 1, 0, 48, 8);
+    add_unit(0, 1, 0, 32, 6);
+    add_unit(1, 1, 2, 32, 10);
+    u_lines_s[4] = 6;
+    for (int n = 6; n < 10; n++) force_rerr[4][n] = 1;
+    add_unit(1, 1, 1, 40, 8);
+    add_unit(1, 0, 0, 32, 8);
+    force_werr[6][2] = 1;
+    add_unit(1, 1, 1, 32, 8);
+    add_unit(1, 1, 0, 32, 8);
+    u_lines_s[8] = 3;
+    for (int n = 3; n < 8; n++) force_rerr[8][n] = 1;
+    add_unit(1, 1, 1, 64, 8);
+    run_units("ring_late_random");
+    p_werr = 0;
+    p_rerr = 0;
+    if (sb_freed == 0) fail("ring_late_random: no error after its context was freed");
+    alloc_end("ring_late_random");
+  endtask
+
+  task automatic end_test();
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors, first: %s", errors, first_error);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
   initial begin
     ctx_cfg = '0;
     drive_idle();
@@ -976,9 +1502,27 @@ module tb_inu_stg;
     rd_hold = 0;
     rd_hold_armed = 0;
     held_reads = 0;
+    grant_ctx = '0;
+    alloc_on = 0;
+    free_delay = 0;
+    min_sof_gap = 0;
+    alloc_clear();
+    sb_clear();
+    withheld_seen = 0;
+    pend_at_grant_seen = 0;
+    old_sent_runs = 0;
+    old_late_runs = 0;
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
     @(posedge clk_i);
+
+    // Ring errors that outlive two grants of their context run alone, since they fail.
+    if (REGRANT != 0) begin
+      late_twice_run(0);
+      late_twice_run(1);
+      end_test();
+      forever @(posedge clk_i);
+    end
 
     // densest input at stagger 0 on 64-pixel lines with 1 us latency: no long line refused
     new_scenario();
@@ -1542,6 +2086,22 @@ module tb_inu_stg;
       add_unit(1, 1, 0, 32, 10);
       add_unit(1, 1, 1, 32, 10);
       run_units("after_reset");
+
+      // Ring errors around the grants of the bench's allocator: write responses of a released
+      // frame and reads of a cut frame that end from five cycles before the grant of their
+      // context to a later frame to three cycles after it.
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int offset = -5; offset <= 3; offset++) late_write_run(kind, offset);
+      end
+      for (int offset = -5; offset <= 3; offset++) late_read_run(offset);
+      late_random_run();
+      $display(
+          "ring_late: %0d events held back after a grant, %0d grants with an error waiting, %0d runs with the released frame on err_o, %0d counted late",
+          withheld_seen, pend_at_grant_seen, old_sent_runs, old_late_runs);
+      if (withheld_seen == 0 || pend_at_grant_seen == 0 || old_sent_runs == 0 ||
+          old_late_runs == 0) begin
+        fail("ring_late: a case around the grant was not reached");
+      end
     end else begin
       new_scenario();
       p_ready = 60;
@@ -1569,14 +2129,20 @@ module tb_inu_stg;
       run_units("stalled_output");
       if (refused_short == 0) fail("no refused short beats in the overflow run");
       allow_refuse = 0;
+
+      late_write_run(0, -4);
+      late_write_run(0, -1);
+      late_write_run(1, 0);
+      late_write_run(2, 2);
+      late_read_run(-1);
+      late_read_run(2);
+      if (withheld_seen == 0 || pend_at_grant_seen == 0 || old_sent_runs == 0 ||
+          old_late_runs == 0) begin
+        fail("ring_late: a case around the grant was not reached");
+      end
     end
 
-    if (errors != 0) begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
-    $display("TEST PASSED");
-    $finish;
+    end_test();
   end
 
 endmodule

@@ -1,0 +1,6 @@
+// Ring errors of the inu_stg testbench that outlive two grants of their context.
+module tb_inu_stg_regrant;
+
+  tb_inu_stg #(.REGRANT(1)) u_tb ();
+
+endmodule
