@@ -404,3 +404,25 @@ Budgets. The change adds the 133 flip-flops that the architecture note counts (1
      - none
      - No fault. The next frame reads ahead only once the frame before has all the long lines that it will get and 15 cycles have passed since the end of the last long frame.
      - ``cut_open_long_refused``
+
+Review of the late ring error count
+-----------------------------------
+
+We reviewed the count of a ring error whose frame has given up its context (architecture note, Errors) twice with the RTL, against the interface note (Requests that meet), first with one mark a context and then with the two marks that replaced it. Each case below was run in the top-level testbench against the model. Both reviews confirmed the grant timing: an error of the old frame is delivered by the grant cycle and counted there against the old bits, or counted late, and none reaches the new frame. The new frame's first long beat leaves ``inu_rx`` from a register, so its first line is allocated no earlier than the cycle after the grant, which the assertion ``grant_before_new_line`` checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1. With one mark and one record a context, every grant replaced the record. Default build, 64x8 frames at stagger 4, the temporal filter on. Frame 1 has no short exposure and fails the ring writes of lines 0 and 6, answered 1,900 cycles late. Frame 2, also without a short exposure, and frame 3 take its context in turn. The error of line 0 is counted late after frame 2's grant, frame 3's grant replaces the record with frame 2's, and the error of line 6 is counted again, so ``ERR_CNT[4]`` reads 2.
+     - low
+     - Fixed. Each context keeps two marks, and a grant that ends a frame without ring lines moves only the last one.
+     - ``ring_werr_after_two_regrants`` (failed with one mark, passes), ``unit/stg/stg_regrant``
+   * - Z2. Two marks still share a record three frames back. Frames 2 to 4 have no short exposure and take context 0 in turn, and the failed ring write of frame 2 is answered 4,500 cycles late, after frame 5 took the context. Frames 2 and 3 share a record, so the failed write of frame 3 is not counted. A frame cut short whose dropped read fails 9,000 cycles late, after two long frames without a partner held its context, is counted twice or not at all in the same way.
+     - low
+     - None. The response must come back more than two long-frame periods late, and only ``ERR_CNT`` is off by one. An exact count needs a record for every frame with ring traffic in flight (Known issues).
+     - ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under`` (fail, known issues)
