@@ -70,7 +70,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # The macro placer puts the macros of inu_stg against the left and bottom edges and the lower
 # right corner, and the hold buffers of pins placed between them found no room in clock-tree
 # synthesis (DPL-0036), so its pins take the top edge and the right edge above those macros.
+# Packed one track apart there, they overflowed the global router's capacity of the edge
+# cells of the right edge (GRT-0116, 7 on 6), so they sit two tracks apart.
 ifeq ($(UNIT),inu_stg)
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 export PLACE_PINS_ARGS += -exclude left:* -exclude bottom:* -exclude right:0-45
 endif
 export PRE_IO_PLACEMENT_TCL = $(REPO_ROOT)/syn/io_clock.tcl
