@@ -35,7 +35,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
-- A ring write or read error that comes back after its frame's context has been granted to a later frame is recorded on that later frame, which then leaves with the frame error bit and makes the frame after it bypass the temporal filter (design review, Review of the short last line, late classes and the bypass decisions, W1, open). Only the classes of ``inu_rx`` take the late count that the interface note (Requests that meet) describes. No case of the suite reaches it.
+- A ring write error that comes back after its frame's context has been granted to a later frame is counted for that frame and recorded on no frame, as the interface note (Requests that meet) states (design review, Review of the short last line, late classes and the bypass decisions, W1). ``ring_werr_released_regranted`` runs the case of the review. A long frame without a short exposure is released with ``MISSING``, and the error of the ring write of the line that released it returns 109 cycles after the next long start of frame has taken its context. The case fails only because the reference model does not count the error (see below), and on the RTL before the late count of ``inu_stg`` it failed at the next frame's error bit. No case reaches a ring read error that returns after the grant. Only the reads that a cut frame issues ahead for lines it never sends can return that late, and the interface note does not fix which of them are issued, so a case cannot arm an error on one.
 - Whether a late class of the frame before makes the next frame bypass the temporal filter depends on which free context ``inu_csr`` grants to the next frame, which the notes do not state (design review, W3, open).
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
@@ -82,6 +82,8 @@ Weaknesses
   The model has no timing, so the generator cannot tell how much of that traffic is left. Cases must not put such an error on the frame right after a cut frame.
 
 - The testbench memory keeps an armed read or write error (``M rerr``, ``M werr``) over a reset. When the reset cuts the frame that the error was meant for before the burst that it names, the error hits a burst of a later frame, which the model does not expect. ``ring_rerr_before_reset`` fails this way, and the case passes without the reset. The memory should drop its armed errors at a reset, as the block forgets the bursts in flight.
+- The reference model records a ring write error only on lines that a short frame reads. A write error on a line of a long frame released without a partner, or on a long line that a cut frame never reads, counts ``RING_ERR`` once for that frame (interface note, Errors and Output stream). The block counts it, and the model expects no count. ``ring_werr_released_regranted`` and ``ring_werr_unread_after_cut`` fail this way at the ``ERR_CNT`` read of ``RING_ERR``. Both pass on a copy of the model that records such an error for its frame as a class that may come after the end of frame (verification note, Stress runs).
+- The testbench memory fails a write to any burst whose read is still open. That holds for the ring, but a frame cut short may have read reference rows ahead for lines it never sends, and the interface note (Requests that meet) leaves free the order of such a read and the next frame's write of the same row. ``tnr_cut_prefetch_rewritten`` fails this way. Frame 1 is cut after two lines, and frame 2, which has no long exposure and so reaches the temporal filter at once, writes row 8 of buffer A while the read of that row by frame 1 is still open (reads take 902 cycles). With the check limited to the ring, the case passes.
 - The context budget of the interface note (Configuration and shadowing) is an upper bound, and output stalls between its limit and the stall of ``ctx_stall_past`` may or may not lose a frame, depending on latency. No case runs them (verification note, Context budget cases).
 - Starts of frame that find no free context cut a short frame in ``cut_no_context`` and ``cut_no_context_mixed``, a long frame with a partner in ``cut_no_context_long`` and an open long frame in ``cut_open_long_refused``. No case of the suite has an ``APPLY`` pending when a start of frame is refused; only random cases of the frame start and end campaign ran that (verification note, Stress runs).
 - The context budget of the interface note (Configuration and shadowing) leaves out the wait of a frame's first reference reads for the frame before. A read of row r waits for the write responses of rows 0 to r of the frame that wrote the buffer (Requests that meet), so with a ``DY`` that sends the first output rows to the last reference rows, such as 64 on 8-line frames, a frame's filtering starts only after the frame before has had the write responses of all its rows and the first read has returned. In ``tnr_offset_bottom_min_period`` (172 x 8 frames at stagger 1, 172-cycle line pairs, the shortest period of 1,376 cycles, 1 µs for reads and write responses, the memory at 100%) the end of frame leaves 2,432, 2,959, 3,496 and 4,001 cycles after its long start of frame in frames 0 to 3, and the long start of frame of frame 6 finds every context held, although the budget gives 3,292 against 4,128 cycles. With ``DY`` of 0 the same frames leave 2,430 to 2,520 cycles after it. The filter needs about 950 cycles of that wait and 688 cycles for the beats of a frame, more than the period, so no design that follows the read rule and filters one beat a cycle can keep up there. The campaign found it with ``DY`` of 8 and the memory at 88%. Whether the note should add the wait to the budget or bound ``DY`` at short periods is open.

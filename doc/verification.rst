@@ -323,6 +323,22 @@ No departure of the block from the interface note was found, and nothing hung. 1
 
 The six cases named above fail and are listed in ``dv/tests/known_issues.txt``. Two earlier runs, with 184 cases in all, were stopped to fix the script, which had armed read errors for frames that then bypassed and read nothing, and had cleared ``ENABLE`` in a short line that came after the next long start of frame.
 
+The ring error campaign ran on the block that counts a ring error of a frame whose context has been granted to a later frame without a context (interface note, Requests that meet). It ran 9,680 random cases on the default build in about an hour on two cores, with the seed and settings of each recorded and the script not committed. The seeds were 10,000 to 10,399, 20,000 to 21,999, 30,000 to 31,279, 40,000 to 42,999, 50,000 to 51,499 and 60,000 to 61,499. Every case had 6 to 10 frames of 64 to 256 pixels and 8 to 16 lines at stagger 0 to 8, on line timing with overlapped frames, at a period from the shortest that ``period.py`` gives at the case's latency to 12% above it. Reads took 200 to 1,000 cycles and write responses 200 to 1,000. The temporal filter was on in 88% of the cases and the spatial filter in 35%. The cases were of two kinds:
+
+- 3,866 followed the case of the review (design review, W1). A long frame without a short exposure is released with ``MISSING`` at S + 3 lines, or cut without a partner by the next long start of frame, and the write response latency was set so that the error on its last whole line returns within 40 cycles of the next long start of frame. In half of them the reference write responses were held from two frames before until after that start of frame, so that the next frame takes the released context, and in some the ring write responses of the released frame were held until just after it.
+- 5,814 mixed long frames without a short exposure, short frames cut by an early short start of frame, long frames cut after pairing, frames without a long exposure and output stalls of up to 400 cycles, within the context budget, with ring write errors on lines that a released or cut frame never reads, on the last line read and on the last lines of a frame, and ring read errors on the last lines of a frame and on the lines of a cut frame up to its last one. Some held the ring write responses of a cut frame into the next grant.
+
+``FRAME_STATUS`` was read after the two frames that follow each released frame of the first kind and after about a quarter of the other frames, and ``ERR_CNT`` and ``IRQ_STATUS`` at the end. Of 14,623 ring write error responses, 368 arrived within three cycles of a long start of frame. In 546 cases the error returned up to 300 cycles after the next frame had taken the released context, which the held reference writes left as the only free one. The reference model in the project counts no ring write error on a line that no short frame reads (known issues, Weaknesses), and 8,208 of the cases had one, so the campaign compared against a copy of the model that records such an error once for its frame, as a class that may come after its end of frame.
+
+No departure of the block from the interface note was found, and nothing hung. 30 cases failed:
+
+- In 10, the case generator armed an error before a start of frame that ended a cut frame, with a frame without a short or a long exposure between the two, and the error hit the cut frame's traffic as in the reads-ahead campaign (``ring_werr_after_cut_long`` and ``ring_rerr_after_cut_short``).
+- In 15, the script held the ring write responses for over 4,000 cycles, and the block counted ``OVERFLOW`` once or twice where the model expected none. In the one case that we followed through the overflow search, the beat dropped was the next long start of frame, with the outcome that the Overflow section of the interface note gives.
+- In 4, a start of frame was refused for want of a context after a frame without a long exposure, or after a cut short frame that stayed open over several frame periods, which the context budget leaves out (known issues, Weaknesses).
+- In 1, the testbench memory failed a reference write to a row that a cut frame had read ahead and whose read was still open, an order that the interface note leaves free. ``tnr_cut_prefetch_rewritten`` is the reduced case.
+
+``ring_werr_released_regranted`` and ``ring_werr_unread_after_cut`` are reduced cases of the model's missing count. The three cases fail and are listed in ``dv/tests/known_issues.txt``.
+
 Macro tilings
 -------------
 

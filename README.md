@@ -58,7 +58,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 18 minutes on two cores (1,063 s, `env HOME=<empty folder> CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present RTL, while two layouts loaded the other cores): lint 20 s, elab 17 s, test 533 s, coverage 3 s, formal 32 s, mutants 453 s, and it ended with `216 passed, 0 failed`, with two expected failures (`min_period_64x15_s12_l86` and its `_snr` copy, Known issues). Six reduced cases of a random campaign were added to the suite after that run. They are expected failures too (Known issues), and were run alone on the same RTL with that outcome. It has not been timed on an idle machine.
+`.ci/run` took 18 minutes on two cores (1,063 s, `env HOME=<empty folder> CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present RTL, while two layouts loaded the other cores): lint 20 s, elab 17 s, test 533 s, coverage 3 s, formal 32 s, mutants 453 s, and it ended with `216 passed, 0 failed`, with two expected failures (`min_period_64x15_s12_l86` and its `_snr` copy, Known issues). Six reduced cases of a random campaign were added to the suite after that run. They are expected failures too (Known issues), and were run alone on the same RTL with that outcome. Three more, from the ring error campaign, were run alone on the RTL that counts late ring errors, with the same outcome. It has not been timed on an idle machine.
 
 ## Measured results
 
