@@ -138,7 +138,7 @@ Every beat holds two horizontally adjacent pixels of one exposure. Lines are eve
 
 The long exposure must lead. Long line n+S must start before short line n starts, where S is the committed ``STAGGER`` of the frame (0 to ``MAX_STAGGER``), and ``STAGGER`` + 2 must be less than ``HEIGHT``. At a short start of frame the long frame in progress must have received between S and S + 2 lines (a line counts once its ``TLAST`` beat, or its beat ``WIDTH``/2 if that comes first, has been taken). A ring line is read only once the whole long line and all its write responses are in, so that a line found bad is absent as a whole. At stagger 0, long line n should therefore end before short line n starts. A long line that arrives later than that is tolerated as long as the short FIFO can hold the short beats that wait for it (``MAX_WIDTH`` beats less the output backlog).
 
-No horizontal blanking is needed. Long starts of frame must be at least 1,300 cycles apart (see Configuration and shadowing). The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
+No horizontal blanking is needed. Long starts of frame must be at least 1,300 cycles apart, and further apart for frames with ``TNR_EN`` set and a positive ``DY`` (see Configuration and shadowing). The port carries at most one beat a cycle, so the two exposures together are limited to one beat a cycle. At 3840 pixels a 2,250-line frame of both exposures needs 3,840 cycles a line pair, so the port carries at most 52 frames a second at that width.
 
 The output may be stalled. Beats that wait for the output are held in the short FIFO, which holds ``MAX_WIDTH`` beats. Its last two entries are kept for short starts of frame, so that a frame's first beat is never refused while the frame's pairing event has been taken, and other beats fill it to ``MAX_WIDTH`` - 2. Two entries are enough because the newest beat at that limit belongs to a frame that holds one of the three contexts until its end of frame has left the output, so at most two more short frames can start before the FIFO drains, and a later short start of frame finds no free context. Legal traffic needs at most about 1,100 beats for the memory round trip at stagger 0 and up to ``MAX_WIDTH``/2 beats for the spatial filter's flush at the end of a frame. The output may therefore hold ``m_axis_tready_i`` low for up to 512 cycles at a time, provided that over every input line period it takes beats at least as fast as short beats arrive. A longer stall overflows the short FIFO, with the outcome given under Errors. The stalls that one frame sees must also fit the context budget under Configuration and shadowing, which is the tighter limit at short frame periods.
 
@@ -165,6 +165,12 @@ A context is held for the frame period P (from one long start of frame to the ne
 Here S is the frame's stagger, L the period of one long and one short line, R the memory latency (450 cycles at 1 µs) and T the number of cycles in which ``m_axis_tready_i`` is low between the frame's long start of frame and its end of frame at the output. The 50 cycles are a reserve for the latency that the units add at each frame start, which may grow by a few cycles in a unit. Because S + 2 is less than ``HEIGHT``, (S + 2)·L is at most P - L, and without stalls or reserve the budget holds at every period of at least 3·R - L, which is below 1,300 cycles for every legal line. That is where the minimum period of the Input stream section comes from. Full-size frames are thousands of times longer, and only small test frames need vertical blanking to meet it.
 
 At that minimum period of 1,300 cycles and 1 µs, a frame may see output stalls of at most T = 1,200 - (S + 2)·L cycles in all, for example 450 cycles for 64 x 8 frames at stagger 3 with 150-cycle lines. In general the budget needs P >= ((S + 2)·L + T + 1,400) / 2 at 1 µs, so a frame whose (S + 2)·L is above 1,200 cycles, which lines shorter than 100 cycles allow, needs a period above the minimum even without stalls. When the stalls keep frame f's end of frame at the output past the long start of frame of frame f + 3, that start of frame finds every context held and the long frame f + 3 is discarded. Its short start of frame then either finds a context freed in the meantime, and the frame is joined with the long exposure absent, or is discarded as well. Each start of frame that is refused counts once in ``ERR_CNT[3]`` (``MISSING``).
+
+With ``TNR_EN`` set and a positive ``DY``, a frame's first output rows read rows further down the reference that the frame before wrote, and each read waits for the write responses of every row up to the one it reads (Requests that meet). The budget above leaves this wait out, so the period of such frames must also meet::
+
+   P >= 3·R + (min(DY, HEIGHT - 1) + 1)·(WIDTH/2 + 64) + 100
+
+For 172 x 8 frames with ``DY`` of 64 at 1 µs that is 2,650 cycles. The row term is ``WIDTH``/2 + 64 rather than the ``WIDTH``/2 cycles of the output, because on narrow lines a frame that has waited catches up at the pace of the whole bursts that the four memory streams move. Frames whose ``DY`` is 0 or negative need only the budget.
 
 ``CTRL.ENABLE`` is looked at only at a start of frame. A start of frame that arrives while it is clear ends the frame in progress of its exposure, as any start of frame does, and is then discarded with the rest of its frame. A short frame that it cuts is joined and sent without waiting for a later start of frame, and a long frame that it cuts is released with ``MISSING`` if it has no short partner yet. Clearing ``ENABLE`` never cuts a frame whose start of frame was taken: its beats are still taken to the end of the frame, and it is joined, filtered and sent, writes every reference row and frees its context as usual. A long frame whose short start of frame arrives while ``ENABLE`` is clear has no partner and is released at S + 3 lines with ``MISSING``. After ``ENABLE`` is set, and after reset, the temporal filter bypasses the first frame to reach it among those whose context was taken after that moment (datapath note, Temporal filter). A frame accepted before ``ENABLE`` was cleared is not the one bypassed after it is set again, even when it reaches the filter later, and a long frame released without a short partner never reaches the filter, so the bypass goes to the next frame that does. Frames reach the filter in the order of their short starts of frame, so the bypassed frame follows from the starts of frame and the ``ENABLE`` writes alone.
 

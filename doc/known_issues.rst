@@ -10,6 +10,7 @@ Targets
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
 - ``.ci/run`` took 1,063 s on two cores while two layouts loaded the other cores. ``make lint``, ``make elab`` and ``make test`` took 570 s together, inside their aim of ten minutes, but with little room, and the earlier run under a heavier load took 844 s. It has not been timed on an idle machine.
 - ``min_period_64x15_s12_l86`` and its ``_snr`` copy fail and are listed in ``dv/tests/known_issues.txt`` (verification note, Frame period cases). At the 1,302-cycle period that the context budget sets, their frames need 73.7% of the memory's peak, and the case gives the memory 75%. The memory's queues then grow until a frame falls behind and a ring line of its long exposure is lost (``ring line 157`` and ``ring line 145`` in the DRAM checker). Both pass with the memory at 100%, as do the three other cases at the shortest period that failed before the temporal filter read ahead. The requirements set the 75% figure at 4K60 line timing, where these frames do not apply, so this is a margin of the memory and not a hang, but the interface note allows the timing.
+- In runs outside the suite with the memory at 75%, write responses after 450 cycles, the temporal filter on and ``DY`` of 0, 172 x 16 frames at stagger 0 with 172-cycle line pairs (2,752-cycle period, 74.4% of the memory's peak) and 176 x 13 frames at stagger 4 with 176-cycle line pairs (2,330 cycles, 71.4%) lost a ring line in the same way, although ``period.py`` calls both legal. With write responses after 20 cycles the second passed and the first did not. Lines of 172 to 176 pixels move two bursts on each stream for little more than one burst of data.
 
 Layout and gate-level check
 ---------------------------
@@ -83,8 +84,8 @@ Weaknesses
 
 - The testbench memory keeps an armed read or write error (``M rerr``, ``M werr``) over a reset. When the reset cuts the frame that the error was meant for before the burst that it names, the error hits a burst of a later frame, which the model does not expect. ``ring_rerr_before_reset`` fails this way, and the case passes without the reset. The memory should drop its armed errors at a reset, as the block forgets the bursts in flight.
 - The context budget of the interface note (Configuration and shadowing) is an upper bound, and output stalls between its limit and the stall of ``ctx_stall_past`` may or may not lose a frame, depending on latency. No case runs them (verification note, Context budget cases).
+- The bound on the period of frames with a positive ``DY`` (interface note, Configuration and shadowing) was checked only with reads and write responses after 450 cycles and the memory at 100% (verification note, Stress runs). A memory held below its peak slows the catch-up of a frame after the wait, and no run measured by how much.
 - Starts of frame that find no free context cut a short frame in ``cut_no_context`` and ``cut_no_context_mixed``, a long frame with a partner in ``cut_no_context_long`` and an open long frame in ``cut_open_long_refused``. No case of the suite has an ``APPLY`` pending when a start of frame is refused; only random cases of the frame start and end campaign ran that (verification note, Stress runs).
-- The context budget of the interface note (Configuration and shadowing) leaves out the wait of a frame's first reference reads for the frame before. A read of row r waits for the write responses of rows 0 to r of the frame that wrote the buffer (Requests that meet), so with a ``DY`` that sends the first output rows to the last reference rows, such as 64 on 8-line frames, a frame's filtering starts only after the frame before has had the write responses of all its rows and the first read has returned. In ``tnr_offset_bottom_min_period`` (172 x 8 frames at stagger 1, 172-cycle line pairs, the shortest period of 1,376 cycles, 1 µs for reads and write responses, the memory at 100%) the end of frame leaves 2,432, 2,959, 3,496 and 4,001 cycles after its long start of frame in frames 0 to 3, and the long start of frame of frame 6 finds every context held, although the budget gives 3,292 against 4,128 cycles. With ``DY`` of 0 the same frames leave 2,430 to 2,520 cycles after it. The filter needs about 950 cycles of that wait and 688 cycles for the beats of a frame, more than the period, so no design that follows the read rule and filters one beat a cycle can keep up there. The campaign found it with ``DY`` of 8 and the memory at 88%. Whether the note should add the wait to the budget or bound ``DY`` at short periods is open.
 - The context budget of the interface note counts one context a frame period. A frame without a long exposure takes a context of its own, and a long frame cut in the middle of a line holds its context, and those of the short frames queued behind it, until the next long start of frame. Traffic with a few such frames in a row loses frames with short stalls or none, which 66 random cases of the frame start and end campaign did (verification note, Stress runs). The model follows such a loss only where the case names it.
 - ``stagger_64`` (64-pixel lines, 1 µs latency) overflows when the memory is limited to 75%, with no output stall, although its average demand is about 56% of what the memory offers. Every line costs a whole burst on each of the four streams, and the read-ahead of one burst a line may be what limits it. This is outside the bandwidth target, which is stated at 4K60 line timing, and it has not been worked out.
 - Test fault 1 of the ring message model (a skipped bad line 0, then a frame cut while line 1 is half read) has no test of its own. ``cut_half_read`` of the ``inu_stg`` unit testbench cuts a frame while a line is half read, but skips no bad line before it (model check note, Counterexamples).

@@ -109,7 +109,7 @@ The context budget of the interface note (Configuration and shadowing) is an upp
 Frame period cases
 ------------------
 
-``dv/model/period.py`` computes the rules of the interface note from a frame's geometry and line timing, without the model. A point is legal when ``WIDTH``, ``HEIGHT`` and ``STAGGER`` are in range with ``STAGGER`` + 2 below ``HEIGHT``, a line pair of ``WIDTH`` beats fits its L cycles at one beat a cycle, and long starts of frame are at least 1,300 cycles and ``HEIGHT`` line pairs apart. The budget of Configuration and shadowing must then hold with R = 450 and T = 0, so the shortest period is the largest of 1,300, H·L and ceil(((S + 2)·L + 1,400) / 2). The script also gives the memory load that the DRAM layout fixes for any design: each line pair moves 16 beats for every ring burst written and read and, with the temporal filter on, every reference burst written and read at ``DX``, against one beat a cycle shared by reads and writes. A point whose load over its period is above the memory's share, or whose reads need more than 16 bursts in flight at its latency, cannot be met by any design. Given a case of line timing it checks the case's own point, and with ``--input`` the ``in.txt`` of a run, from which it measures the period and checks the pairing window and the lead of the long exposure beat by beat. ``--search`` prints the shortest period of a grid of points.
+``dv/model/period.py`` computes the rules of the interface note from a frame's geometry and line timing, without the model. A point is legal when ``WIDTH``, ``HEIGHT`` and ``STAGGER`` are in range with ``STAGGER`` + 2 below ``HEIGHT``, a line pair of ``WIDTH`` beats fits its L cycles at one beat a cycle, and long starts of frame are at least 1,300 cycles and ``HEIGHT`` line pairs apart. The budget of Configuration and shadowing must then hold with R = 450 and T = 0, and with the temporal filter on and a positive ``DY`` so must the wait of the first reference reads, so the shortest period is the largest of 1,300, H·L, ceil(((S + 2)·L + 1,400) / 2) and, for such frames, 1,450 + (min(``DY``, H - 1) + 1)·(W/2 + 64). The script also gives the memory load that the DRAM layout fixes for any design: each line pair moves 16 beats for every ring burst written and read and, with the temporal filter on, every reference burst written and read at ``DX``, against one beat a cycle shared by reads and writes. A point whose load over its period is above the memory's share, or whose reads need more than 16 bursts in flight at its latency, cannot be met by any design. Given a case of line timing it checks the case's own point, and with ``--input`` the ``in.txt`` of a run, from which it measures the period and checks the pairing window and the lead of the long exposure beat by beat. ``--search`` prints the shortest period of a grid of points.
 
 The cases named ``min_period_<width>x<height>_s<stagger>_l<line pair>`` run 16 frames at the shortest period of their point, with the temporal filter on unless the name says ``notnr``, reads after 450 cycles, write responses after 20, the memory at 75% and the output always ready. ``model/test_model`` checks that every one of them is legal and at its shortest period. We ran ``period.py --input`` on the ``in.txt`` of each run, and the measured period equalled the computed one with no rule broken.
 
@@ -213,6 +213,34 @@ The cases named ``min_period_<width>x<height>_s<stagger>_l<line pair>`` run 16 f
      - pass
 
 The load is over the period, and the failures are in the known-issues list. Before the temporal filter read the next frame's reference ahead, five of these cases fell behind until a long start of frame found every context held. Now only the two at 86-cycle lines of 64 pixels fail, at 73.7% of the memory's peak against the 75% of the memory model, where a ring line of a later frame is lost. Copies of them run outside the suite with the memory at 100% pass.
+
+The cases named ``min_period_dy_<width>x<height>_s<stagger>_dy<DY>`` run 16 frames at the shortest period of their point with the temporal filter on and a positive ``DY``, where the wait of the first reference reads sets it, with reads and write responses after 450 cycles, the memory at 100% and the output always ready. ``tnr_offset_bottom_min_period`` runs ten frames of the first point with another scene and seed. ``model/test_model`` checks that all four are legal and at their shortest period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frame, stagger, line pair, ``DY``
+     - Period
+     - Period that keeps up
+     - Result
+   * - ``min_period_dy_172x8_s1_dy64``, ``tnr_offset_bottom_min_period``
+     - 172 x 8, 1, 172, 64
+     - 2,650
+     - 1,860
+     - pass
+   * - ``min_period_dy_74x10_s7_dy62``
+     - 74 x 10, 7, 86, 62
+     - 2,460
+     - 1,564
+     - pass
+   * - ``min_period_dy_64x11_s8_dy10``
+     - 64 x 11, 8, 80, 10
+     - 2,506
+     - 1,656
+     - pass
+
+The fourth column is the shortest period, to 4 cycles, at which 32 frames of the point kept up in runs outside the suite (see the DY sweep under Stress runs). At the period that the budget alone allows (1,376, 1,300 and 1,300 cycles) each point falls further behind in every frame until a long start of frame finds every context held.
 
 For heights 8 to 16 the context budget sets the period only on lines shorter than 100 cycles, where (S + 2)·L passes 1,200 while H·L stays below the budget. We left out the points that the note allows but no design can meet, and the points outside the note:
 
@@ -319,9 +347,17 @@ No departure of the block from the interface note was found, and nothing hung. 1
 - In 4, starts of frame were refused for want of a context after frames without a long exposure and long frames cut short, as in the frame start and end campaign. Each passed once the case named the refused start of frame.
 - In 6, the case itself was wrong. It wrote the next settings right after a reset and then cleared ``ENABLE`` before the next start of frame, so the poll for ``APPLY`` timed out.
 - In 1, the memory gave 78% of its peak to 68-pixel lines that need 94% of it within a line, and the case passed with the memory at 100%. The load check of the script looked only at the period.
-- In 1, frames were lost although the context budget holds. With ``DY`` of 8 on 8-line frames every output row reads the last reference rows, which a frame may read only after the frame before has had all its write responses, so the output fell further behind in every frame. ``tnr_offset_bottom_min_period`` runs it at ``DY`` 64 with the memory at 100% (known issues, Weaknesses).
+- In 1, frames were lost although the context budget holds. With ``DY`` of 8 on 8-line frames every output row reads the last reference rows, which a frame may read only after the frame before has had all its write responses, so the output fell further behind in every frame. The interface note now bounds the period of such frames (Configuration and shadowing), and ``tnr_offset_bottom_min_period`` runs that geometry at ``DY`` 64 at the bound.
 
-The six cases named above fail and are listed in ``dv/tests/known_issues.txt``. Two earlier runs, with 184 cases in all, were stopped to fix the script, which had armed read errors for frames that then bypassed and read nothing, and had cleared ``ENABLE`` in a short line that came after the next long start of frame.
+The first five cases named above fail and are listed in ``dv/tests/known_issues.txt``. Two earlier runs, with 184 cases in all, were stopped to fix the script, which had armed read errors for frames that then bypassed and read nothing, and had cleared ``ENABLE`` in a short line that came after the next long start of frame.
+
+The DY sweep checked the bound of the interface note on the period of frames with the temporal filter on and a positive ``DY`` (Configuration and shadowing). It ran about 2,900 cases on the default build in about 70 minutes on two cores, with the settings of each case recorded and the script not committed. Every case had reads and write responses after 450 cycles, the memory at 100% and the output always ready, and ran 24 frames, or 16 at widths of 512 and 1,024. A case kept up when it matched the model in every output beat, DRAM byte and counter and the time from a frame's long start of frame to its end of frame at the output, as a median over the last quarter of the frames, had grown by at most 30 cycles since the second quarter. The 600 points covered widths of 64 to 1,024, heights of 8 to 16, stagger 0 to 8, ``DY`` of 2 to 64, line pairs from the densest to twice that and the spatial filter on and off, among them the three points of the ``min_period_dy`` cases:
+
+- With ``WIDTH``/2 cycles a row in the bound instead of ``WIDTH``/2 + 64, 19 of the 600 lost a frame and 19 more fell behind by more than 100 cycles, all at widths of 172 to 200 and heights of 11 to 16 with ``DY`` of 8 and more. Such lines move two ring and two reference bursts for little more than one burst of data, so a frame that has waited catches up at about 136 to 152 cycles a row.
+- At the bound of the note, all 600 kept up. Three grew by 33 to 53 cycles and kept up with no growth over 64 frames with other seeds.
+- A bisection over 250 points found the shortest period that keeps up over 32 frames. 181 of them kept up at the period that the budget alone gives. For the other 69 the bound of the note lies at least 452 cycles above that period (172 x 8 frames at stagger 2 with 172-cycle line pairs and ``DY`` of 2, which keep up at 1,448 cycles against a bound of 1,900), and a bound with ``WIDTH``/2 cycles a row would lie up to 303 cycles below it (172 x 15 frames at stagger 0 with 172-cycle line pairs and ``DY`` of 64, 3,043 against 2,740).
+- 24 cases with ``DX`` of -64, 2 and 64 at ``DY`` of 64 kept up at the bound, and 88 cases with ``DY`` of 0, -2, -8 and -64 kept up at the period that the budget alone gives, with write responses after 20 and after 450 cycles.
+- In 12 cases at widths of 172 to 3,840 that read ``SFIFO_PEAK``, the short FIFO peaked at 687 beats (512 x 8 frames, ``DY`` of 64), against 512 with ``DY`` of 0.
 
 Macro tilings
 -------------

@@ -8,6 +8,8 @@ import sys
 # INTERFACE NOTE FIGURES
 MIN_PERIOD = 1300  # long starts of frame apart, Input stream
 RESERVE = 50  # frame-start latency of the units, Configuration and shadowing
+DY_RESERVE = 100  # wait of the first reference reads at a positive DY, Configuration and shadowing
+DY_ROW = 64  # cycles a row beyond WIDTH/2 while a frame catches up after that wait
 MIN_WIDTH = 64
 MIN_HEIGHT = 8
 MAX_HEIGHT = 4095
@@ -45,9 +47,9 @@ class Point:
     period the cycles between long starts of frame (P), stall the output stall of a frame (T)."""
 
     def __init__(self, width, height, stagger, line, period=None, tnr=True, snr=False, in_bits=12,
-                 max_width=3840, max_stagger=64, latency=LATENCY, bandwidth=BANDWIDTH, stall=0, dx=0):
+                 max_width=3840, max_stagger=64, latency=LATENCY, bandwidth=BANDWIDTH, stall=0, dx=0, dy=0):
         self.width, self.height, self.stagger, self.line = width, height, stagger, line
-        self.tnr, self.snr, self.in_bits, self.dx = tnr, snr, in_bits, dx
+        self.tnr, self.snr, self.in_bits, self.dx, self.dy = tnr, snr, in_bits, dx, dy
         self.max_width, self.max_stagger = max_width, max_stagger
         self.latency, self.bandwidth, self.stall = latency, bandwidth, stall
         self.period = self.min_period() if period is None else period
@@ -75,13 +77,25 @@ class Point:
         need = (self.stagger + 2) * self.line + 3 * self.latency + self.stall + RESERVE
         return ceil_div(need, 2)
 
+    def dy_rows(self):
+        """Reference rows of the frame before that a frame's first reads wait for."""
+        return min(self.dy, self.height - 1) + 1
+
+    def dy_period(self):
+        """Shortest P with 3R + (min(DY, HEIGHT - 1) + 1)(WIDTH/2 + 64) + 100 <= P, 0 where DY is not
+        positive. The 64 cycles a row are the whole bursts that narrow lines move on the four streams,
+        which set the pace at which a frame that has waited catches up."""
+        if not self.tnr or self.dy <= 0:
+            return 0
+        return 3 * self.latency + self.dy_rows() * (self.width // 2 + DY_ROW) + DY_RESERVE
+
     def min_period(self):
         """Shortest period that the note allows and the budget covers, and the term that sets it."""
-        return max(MIN_PERIOD, self.height * self.line, self.budget_period())
+        return max(MIN_PERIOD, self.height * self.line, self.budget_period(), self.dy_period())
 
     def limit(self):
         terms = {"1,300-cycle minimum": MIN_PERIOD, "HEIGHT lines": self.height * self.line,
-                 "context budget": self.budget_period()}
+                 "context budget": self.budget_period(), "DY wait": self.dy_period()}
         top = max(terms.values())
         return ", ".join(k for k, v in terms.items() if v == top)
 
@@ -133,13 +147,15 @@ class Point:
         frame, line = self.load()
         rows = [
             ("WIDTH x HEIGHT, STAGGER", f"{self.width} x {self.height}, {self.stagger}"),
-            ("filters", f"TNR {int(self.tnr)}, SNR {int(self.snr)}"),
+            ("filters", f"TNR {int(self.tnr)}, SNR {int(self.snr)}, DX {self.dx}, DY {self.dy}"),
             ("line pair L", f"{self.line} cycles, {self.width} beats"),
             ("period P", f"{self.period} cycles"),
             ("minimum period", f"{self.min_period()} cycles ({self.limit()})"),
             ("budget", f"{self.period} + {self.stagger + 2} x {self.line} + 3 x {self.latency} + "
                        f"{self.stall} + {RESERVE} = {self.period + (self.stagger + 2) * self.line + 3 * self.latency + self.stall + RESERVE}"
                        f" against 3P = {3 * self.period}"),
+            ("DY wait", f"3 x {self.latency} + {self.dy_rows()} x {self.width // 2 + DY_ROW} + {DY_RESERVE} = "
+                        f"{self.dy_period()}" if self.dy_period() else "none"),
             ("memory beats a line pair", f"{self.line_beats()}"),
             ("memory load", f"{100 * frame:.1f}% over the period, {100 * line:.1f}% within a line, "
                             f"{self.bandwidth}% offered"),
@@ -153,6 +169,8 @@ class Point:
             return "illegal", bad
         if not self.budget_holds():
             return "outside budget", [f"period {self.period} is below {self.budget_period()}"]
+        if self.period < self.dy_period():
+            return "outside budget", [f"period {self.period} is below the DY wait of {self.dy_period()}"]
         bad = self.impossible()
         if bad:
             return "impossible", bad
@@ -189,7 +207,7 @@ def case_points(case):
                       in_bits=int(build.get("IN_BITS", 12)), max_width=int(build.get("MAX_WIDTH", 3840)),
                       max_stagger=int(build.get("MAX_STAGGER", 64)),
                       latency=int(memory.get("rlat", LATENCY)), bandwidth=int(memory.get("bw", 100)),
-                      dx=int(settings.get("DX", 0)))
+                      dx=int(settings.get("DX", 0)), dy=int(settings.get("DY", 0)))
         points.append(point)
     return points
 
@@ -266,7 +284,7 @@ def search(args):
                     continue
                 for line in sorted(set([width] + [v for v in args.lines if v >= width])):
                     p = Point(width, height, stagger, line, tnr=not args.tnr_off, latency=args.latency,
-                              bandwidth=args.bandwidth, dx=args.dx)
+                              bandwidth=args.bandwidth, dx=args.dx, dy=args.dy)
                     kind, why = p.verdict()
                     frame, per_line = p.load()
                     print(f"{width} {height} {stagger} {line} {p.period} {p.limit().replace(' ', '_')} "
@@ -290,6 +308,7 @@ def main():
     ap.add_argument("--latency", type=int, default=LATENCY)
     ap.add_argument("--bandwidth", type=int, default=BANDWIDTH)
     ap.add_argument("--dx", type=int, default=0)
+    ap.add_argument("--dy", type=int, default=0)
     args = ap.parse_args()
 
     if args.search:
@@ -299,7 +318,8 @@ def main():
     if args.point:
         width, height, stagger, line = args.point
         points.append(Point(width, height, stagger, line, period=args.period, tnr=not args.tnr_off,
-                            latency=args.latency, bandwidth=args.bandwidth, stall=args.stall, dx=args.dx))
+                            latency=args.latency, bandwidth=args.bandwidth, stall=args.stall, dx=args.dx,
+                            dy=args.dy))
     if args.input and len(args.cases) != 1:
         ap.error("--input needs exactly one case")
     status = 0

@@ -617,18 +617,29 @@ def test_period():
     assert period.Point(64, 16, 13, 64).verdict()[0] == "impossible"  # 78.8% of peak at 75%
     assert period.Point(64, 16, 13, 64, tnr=False).verdict()[0] == "legal"
 
+    # DY wait: 1,350 cycles of latency, the rows up to DY at WIDTH/2 + 64 and the 100-cycle reserve
+    assert period.Point(172, 8, 1, 172, dy=64).min_period() == 2650  # 8 rows of 150
+    assert period.Point(64, 11, 8, 80, dy=10).min_period() == 2506  # 11 rows of 96
+    assert period.Point(64, 16, 0, 64, dy=2).limit() == "DY wait"  # 1,738
+    assert period.Point(172, 8, 1, 172, dy=0).min_period() == 1376
+    assert period.Point(172, 8, 1, 172, dy=-64).min_period() == 1376
+    assert period.Point(172, 8, 1, 172, dy=64, tnr=False).min_period() == 1376
+    assert period.Point(1024, 16, 0, 1024, dy=64).limit() == "HEIGHT lines"
+    assert period.Point(172, 8, 1, 172, dy=64, period=2649).verdict()[0] == "outside budget"
+
     # Cases named min_period_<width>x<height> sit at the shortest period that their point allows
     folder = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
-    names = sorted(n for n in os.listdir(folder) if re.match(r"min_period_(notnr_)?\d+x\d+_", n))
-    assert len(names) >= 18
-    for name in names:
+    names = sorted(n for n in os.listdir(folder) if re.match(r"min_period_(notnr_|dy_)?\d+x\d+_", n))
+    assert len(names) >= 21
+    for name in names + ["tnr_offset_bottom_min_period.json"]:
         with open(os.path.join(folder, name)) as f:
             points = period.case_points(json.load(f))
         assert len(points) == 1, name
         p = points[0]
         assert p.verdict() == ("legal", []), (name, p.verdict())
         assert p.period == p.min_period(), (name, p.period, p.min_period())
-        assert p.latency == 450 and p.bandwidth == 75, name
+        # the DY wait was checked with the memory at full rate
+        assert p.latency == 450 and p.bandwidth == (100 if p.dy > 0 else 75), name
 
 
 def main():
