@@ -55,7 +55,7 @@ Features and cases
    * - ``ENABLE`` cleared while the long exposure leads, in a joined frame and while the last reference rows are written, each followed by ``ENABLE`` set again and a bypassed frame, and starts of frame that arrive while it is clear and end a cut long frame with a partner (``enable_clear_cut_long``), one without (``enable_clear_unpaired``) or a cut short frame (``enable_clear_cut_short``), each with a poll that the cut frame has left before ``ENABLE`` is set again. On dense 96 x 10 frames (``enable_clear_cut_dense``), ``ENABLE`` cleared between a frame's two starts of frame while the short frame before is cut mid-line, a long frame without a short exposure cut mid-line by a long start of frame that arrives while ``ENABLE`` is clear, and settings applied while it is clear, which the discarded long start of frame leaves pending and the next short start of frame takes once ``ENABLE`` is set between the two
      - ``enable_clear_lead``, ``enable_clear_joined``, ``enable_clear_ref``, ``enable_clear_cut_long``, ``enable_clear_unpaired``, ``enable_clear_cut_short``, ``enable_clear_cut_dense``
      -
-   * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``). Without stalls, 16 frames of 64 x 11 at stagger 8 with the temporal filter on, 105-cycle line pairs, long starts of frame 1,365 cycles apart, reads after 450 cycles and write responses after 20, every frame delivered whole and ``MISSING`` never counted (``min_period_tnr``), and the same at the 1,300-cycle period for 148 x 7 at stagger 4 with 164-cycle line pairs, 92 x 10 at stagger 7 with 124 and 76 x 11 at stagger 8 with 102 (``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``) and 64 x 15 at stagger 11 with 86 (``min_period_tnr_dense``, a known issue). With the memory at 75%, 16 frames at the shortest period that ``dv/model/period.py`` finds for each of 18 points of width 64 to 256, height 8 to 16, stagger 0 to ``HEIGHT`` - 3 and line pairs from the densest legal to 256 cycles, the spatial filter on and off, the temporal filter on and, in two, off (verification note, Frame period cases), five of them known issues. With the temporal filter on and a positive ``DY``, 16 frames at the shortest period that the wait of the first reference reads sets, for 172 x 8 at stagger 1 with ``DY`` of 64, 74 x 10 at stagger 7 with 62 and 64 x 11 at stagger 8 with 10, reads and write responses after 450 cycles and the memory at 100%, and ten frames of the first point with another scene and seed
+   * - Output stalls against the context budget at the 1,300-cycle minimum period: stalls of the stated limit in every third frame, all frames delivered (``ctx_stall_limit``), and a stall that holds an end of frame past the third long start of frame after it, which loses that frame (``ctx_stall_past``). Without stalls, 16 frames of 64 x 11 at stagger 8 with the temporal filter on, 105-cycle line pairs, long starts of frame 1,365 cycles apart, reads after 450 cycles and write responses after 20, every frame delivered whole and ``MISSING`` never counted (``min_period_tnr``), and the same at the 1,300-cycle period for 148 x 7 at stagger 4 with 164-cycle line pairs, 92 x 10 at stagger 7 with 124 and 76 x 11 at stagger 8 with 102 (``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``) and 64 x 15 at stagger 11 with 86 (``min_period_tnr_dense``). With the memory at 75%, 16 frames at the shortest period that ``dv/model/period.py`` finds for each of 18 points of width 64 to 256, height 8 to 16, stagger 0 to ``HEIGHT`` - 3 and line pairs from the densest legal to 256 cycles, the spatial filter on and off, the temporal filter on and, in two, off (verification note, Frame period cases), two of them known issues. With the temporal filter on and a positive ``DY``, 16 frames at the shortest period that the wait of the first reference reads sets, for 172 x 8 at stagger 1 with ``DY`` of 64, 74 x 10 at stagger 7 with 62 and 64 x 11 at stagger 8 with 10, reads and write responses after 450 cycles and the memory at 100%, and ten frames of the first point with another scene and seed
      - ``ctx_stall_limit``, ``ctx_stall_past``, ``min_period_tnr``, ``min_period_tnr_148``, ``min_period_tnr_92``, ``min_period_tnr_76``, ``min_period_tnr_dense``, the 18 cases ``min_period_<width>x<height>_...``, the three cases ``min_period_dy_...``, ``tnr_offset_bottom_min_period``, ``model/test_model`` (each of them legal and at its shortest period)
      -
    * - Starts of frame that find every context held and end the frame in progress: a short one that cuts a short frame in the middle of its sixth line, with a poll that the cut frame has left before any later start of frame arrives (``cut_no_context``), and a long one that cuts a long frame in the middle of its seventh line while its short frame still arrives, whose later short lines are joined with the long exposure absent (``cut_no_context_long``), each followed by good frames. ``cut_no_context_mixed`` refuses one start of frame of a pair and discards the other because ``ENABLE`` is clear, in both orders, each after a short frame cut mid-line and with a poll that it has left. In ``cut_open_long_refused`` a long frame cut mid-line stays open behind two frames without a long exposure, so the long start of frame that ends it finds all three contexts held and is refused, and the short start of frame after it arrives while ``ENABLE`` is clear. A poll checks that the three frames leave before any start of frame is taken
