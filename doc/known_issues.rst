@@ -20,9 +20,9 @@ The layout runs unit by unit, and partition by partition for ``inu_snr``, ``inu_
 - A unit laid out as partitions is never routed whole, so the wires between its partitions are timed only by ``make synth``, on the whole top before placement. Each partition meets its port budgets, and every signal between partitions leaves a register except the input ready of ``inu_snr``, which crosses from ``inu_snr_front`` into the table counter of ``inu_snr_mean``, and the allocation index and ok of ``inu_csr``, which are logic of the hold flip-flops of ``inu_csr_bus`` and end in the context writes of both context partitions. The budgets would accept up to 2,584 ps on that path, which has 2,172 ps, and only its short logic on each side keeps it well inside (design review, Review of the frame end, the shared select and the partitions). The crossing of ``inu_csr`` is short only in ``inu_csr_bus``. In each context partition the index and ok form the write enable of every context flip-flop (2,555 and 3,296), and after placement nothing times the two sides together (design review, Review of the partitions of inu_csr and the WIDTH clamp, X11, open).
 - ``make pnr`` counts a net as routed when it has a wire, and does not check that the wire reaches every pin of the net. An open inside a routed net is caught only where the router or the flow reports it.
 - Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.
-- ``make synth`` is not repeatable to the cell: four runs on the present RTL gave 86,254, 86,351, 86,607 and 85,976 cells for ``inu_snr`` and three 32,696, 32,781 and 32,890 for ``inu_mrg``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.
+- ``make synth`` is not repeatable to the cell: six runs on the present RTL gave 86,254, 86,351, 86,607, 85,976, 85,958 and 86,423 cells for ``inu_snr``, five 32,696, 32,781, 32,890, 32,890 and 33,316 for ``inu_mrg`` and two 54,445 and 54,503 for ``inu_csr``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). On an earlier netlist, output beat 4 of the first frame had unknown pixel bits from an unknown start, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The smoke case from an unknown start was not run on the final netlist, so that start is covered only by the reset check of the whole netlist, which passes.
-- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The present netlist has 307,024 cells.
+- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The present netlist has 308,666 cells.
 
 Area
 ----
