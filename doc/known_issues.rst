@@ -81,7 +81,6 @@ Weaknesses
   The model has no timing, so the generator cannot tell how much of that traffic is left. Cases must not put such an error on the frame right after a cut frame.
 
 - The testbench memory keeps an armed read or write error (``M rerr``, ``M werr``) over a reset. When the reset cuts the frame that the error was meant for before the burst that it names, the error hits a burst of a later frame, which the model does not expect. ``ring_rerr_before_reset`` fails this way, and the case passes without the reset. The memory should drop its armed errors at a reset, as the block forgets the bursts in flight.
-- The reference model records a ring write error of a paired frame only on lines that its short frame reads. A write error on a long line that a cut frame never reads counts ``RING_ERR`` once for that frame (interface note, Errors and Output stream). The block counts it, and the model expects no count. ``ring_werr_unread_after_cut`` fails this way at the ``ERR_CNT`` read of ``RING_ERR``, and passes on a copy of the model that records such an error for its frame as a class that may come after the end of frame (verification note, Stress runs). The model counts the error of a long frame released without a partner (``ring_werr_released_regranted``).
 - The testbench memory fails a write to any burst whose read is still open. That holds for the ring, but a frame cut short may have read reference rows ahead for lines it never sends, and the interface note (Requests that meet) leaves free the order of such a read and the next frame's write of the same row. ``tnr_cut_prefetch_rewritten`` fails this way. Frame 1 is cut after two lines, and frame 2, which has no long exposure and so reaches the temporal filter at once, writes row 8 of buffer A while the read of that row by frame 1 is still open (reads take 902 cycles). With the check limited to the ring, the case passes.
 - The context budget of the interface note (Configuration and shadowing) is an upper bound, and output stalls between its limit and the stall of ``ctx_stall_past`` may or may not lose a frame, depending on latency. No case runs them (verification note, Context budget cases).
 - Starts of frame that find no free context cut a short frame in ``cut_no_context`` and ``cut_no_context_mixed``, a long frame with a partner in ``cut_no_context_long`` and an open long frame in ``cut_open_long_refused``. No case of the suite has an ``APPLY`` pending when a start of frame is refused; only random cases of the frame start and end campaign ran that (verification note, Stress runs).

@@ -61,7 +61,7 @@ A frame entry can also carry ``eof_stall`` (``cycles``, ``need_werr``), which wr
 
 ``disable`` (``exp``, ``line``, ``beat``) clears ``ENABLE`` before that beat, ``enable_before`` sets it before the frame's long start of frame, and an ``after`` action of kind ``enable`` sets or clears it after ``wait`` cycles. The bypass after ``ENABLE`` is set follows from the order of the starts of frame and the ``ENABLE`` writes, so the model needs no timing for it. An ``after`` or ``during`` action of kind ``poll`` waits until ``FRAME_STATUS`` counts the frames that the model has sent by then. One of kind ``join_end`` tells the model that the join has finished the short exposure of a frame there (the frame of index ``frame``, by default its own), which decides the long lines that a short frame ended early still writes to the ring, and then polls the same way, so that no later long line arrives before that frame has left. The generator fails on a join end that comes before that short frame has ended, which for a frame whose rest was dropped is at the next short start of frame. In the first run of an overflow case both kinds of poll are a single read, because the model does not know the drops yet. On copies of the model with a wrong rule, ``cut_long_lead`` failed at the first long line written after the join end when those lines still went to the ring, ``enable_clear_cut_long`` failed at its poll when a long start of frame that arrives while ``ENABLE`` is clear left the cut frame open, and ``enable_clear_unpaired`` failed at the first reference byte when such a start of frame did not release the unpaired long frame. ``overflow_early_end`` failed at the first long line after the drop (ring line 52) when the dropped beat ended the short frame and released its long frame, and also when the frame waited for the next short start of frame but its later long lines were not written. It failed at its poll after frame 1 when the dropped beat ended the frame and only its long frame was waited for. A ``no_context`` fault (``exp``) tells the model that the frame's start of frame of that exposure finds every context held, because the model has no timing. The case then drives the output stall that makes it so. A frame's ``after_long_sof`` actions run right after its long start of frame beat, inside its first long line, which lets a memory setting such as ``bhold`` change between a grant and the write of that line. With ``short_sof_after`` set to n, the frame's first short line is sent inside its first long line, with its start of frame n cycles after the long one. The model learns from the stimulus which beats are taken in consecutive cycles. An ``after`` or ``during`` action of kind ``status`` waits for the frame count of the frame that left last and reads its error classes in ``FRAME_STATUS``. One of kind ``read`` waits for the frame count in the same way and reads the shadowed register at ``addr``, which must return the model's pending set. One of kind ``ctx_free`` waits for the frame count in the same way (a single read in the first run of an overflow case), then ``wait`` cycles more (2,000 by default) for the last reference write responses, and reads ``STATUS.CTX_BUSY`` at 0. The generator fails if the model still has a frame there that holds a context, because the model cannot tell which context that is. A frame whose ``width`` is above ``MAX_WIDTH`` is programmed with that value and sent with lines of ``MAX_WIDTH`` pixels, because the model stores ``MAX_WIDTH`` for it as the interface note states.
 
-The generator idles the stream for 4,000 cycles before it arms a ring error, so that the traffic of the frame before has drained, unless the fault gives its own ``settle``. A ``ring_rerr`` fault with ``delay`` also returns its burst that many cycles after the address (``M rdelay``). With ``dropped`` set, it tells the model that the reader fetched that line before the join ended the frame early and dropped it, so the error records ``RING_ERR`` for the frame although no beat uses the line. The model has no timing, and the case must make sure that the line is fetched, or the armed error lands on a later frame. A frame's own ``min_period`` replaces that of the case before its long start of frame. An action of kind ``counters`` waits for the frame count as ``status`` does and reads every ``ERR_CNT`` and the error bits of ``IRQ_STATUS`` from the model. One of kind ``query`` reads ``addr`` once with a ``Q`` line, and the value under ``mask`` must lie in ``lo`` to ``hi`` - 1. It states a condition of the case's own timing that the model cannot know, such as every context held right after a start of frame, and never a result of the model.
+The generator idles the stream for 4,000 cycles before it arms a ring error, so that the traffic of the frame before has drained, unless the fault gives its own ``settle``. A ``ring_rerr`` fault with ``delay`` also returns its burst that many cycles after the address (``M rdelay``). With ``dropped`` set, it tells the model that the reader fetched that line before the join ended the frame early and dropped it, so the error records ``RING_ERR`` for the frame although no beat uses the line. The model has no timing, and the case must make sure that the line is fetched, or the armed error lands on a later frame. A ``ring_werr`` fault on a line that no short frame reads records ``RING_ERR`` for its frame in the same way. Such a line belongs to a long frame released without a partner, lies past the end of a short frame that ended early, or was cut short, and a line cut short writes its bursts up to the one that holds its last beat. The model counts the class in ``ERR_CNT`` and ``IRQ_STATUS`` and leaves the frame error bit and ``FRAME_STATUS`` open for it, unless a failed write of a line that the frame reads records the class too. A frame's own ``min_period`` replaces that of the case before its long start of frame. An action of kind ``counters`` waits for the frame count as ``status`` does and reads every ``ERR_CNT`` and the error bits of ``IRQ_STATUS`` from the model. One of kind ``query`` reads ``addr`` once with a ``Q`` line, and the value under ``mask`` must lie in ``lo`` to ``hi`` - 1. It states a condition of the case's own timing that the model cannot know, such as every context held right after a start of frame, and never a result of the model.
 
 The final register check waits 2,000 cycles after the last frame before it reads the error counters. A ``final`` entry with ``settle`` shortens that wait, which only the gate-level case uses.
 
@@ -342,7 +342,7 @@ The ring error campaign ran on the block that counts a ring error of a frame who
 - 3,866 followed the case of the review (design review, W1). A long frame without a short exposure is released with ``MISSING`` at S + 3 lines, or cut without a partner by the next long start of frame, and the write response latency was set so that the error on its last whole line returns within 40 cycles of the next long start of frame. In half of them the reference write responses were held from two frames before until after that start of frame, so that the next frame takes the released context, and in some the ring write responses of the released frame were held until just after it.
 - 5,814 mixed long frames without a short exposure, short frames cut by an early short start of frame, long frames cut after pairing, frames without a long exposure and output stalls of up to 400 cycles, within the context budget, with ring write errors on lines that a released or cut frame never reads, on the last line read and on the last lines of a frame, and ring read errors on the last lines of a frame and on the lines of a cut frame up to its last one. Some held the ring write responses of a cut frame into the next grant.
 
-``FRAME_STATUS`` was read after the two frames that follow each released frame of the first kind and after about a quarter of the other frames, and ``ERR_CNT`` and ``IRQ_STATUS`` at the end. Of 14,623 ring write error responses, 368 arrived within three cycles of a long start of frame. In 546 cases the error returned up to 300 cycles after the next frame had taken the released context, which the held reference writes left as the only free one. The reference model in the project counts no ring write error on a line that no short frame reads (known issues, Weaknesses), and 8,208 of the cases had one, so the campaign compared against a copy of the model that records such an error once for its frame, as a class that may come after its end of frame.
+``FRAME_STATUS`` was read after the two frames that follow each released frame of the first kind and after about a quarter of the other frames, and ``ERR_CNT`` and ``IRQ_STATUS`` at the end. Of 14,623 ring write error responses, 368 arrived within three cycles of a long start of frame. In 546 cases the error returned up to 300 cycles after the next frame had taken the released context, which the held reference writes left as the only free one. The reference model of the project then counted no ring write error on a line that no short frame reads, and 8,208 of the cases had one, so the campaign compared against a copy of the model that records such an error once for its frame, as a class that may come after its end of frame. The model now follows that rule itself.
 
 No departure of the block from the interface note was found, and nothing hung. 30 cases failed:
 
@@ -351,7 +351,7 @@ No departure of the block from the interface note was found, and nothing hung. 3
 - In 4, a start of frame was refused for want of a context after a frame without a long exposure, or after a cut short frame that stayed open over several frame periods, which the context budget leaves out (known issues, Weaknesses).
 - In 1, the testbench memory failed a reference write to a row that a cut frame had read ahead and whose read was still open, an order that the interface note leaves free. ``tnr_cut_prefetch_rewritten`` is the reduced case.
 
-``ring_werr_released_regranted`` and ``ring_werr_unread_after_cut`` are reduced cases of the model's missing count, run against a model that did not count a ring write error on a line that no short frame reads. The model now counts it for a long frame released without a partner, and ``ring_werr_released_regranted`` passes. ``ring_werr_unread_after_cut`` and ``tnr_cut_prefetch_rewritten`` fail and are listed in ``dv/tests/known_issues.txt``.
+``ring_werr_released_regranted`` and ``ring_werr_unread_after_cut`` are reduced cases of the model's missing count, run against a model that did not count a ring write error on a line that no short frame reads. The model now counts it for a long frame released without a partner and for the long lines that a cut frame never reads, and both cases pass. ``tnr_cut_prefetch_rewritten`` fails and is listed in ``dv/tests/known_issues.txt``.
 
 Macro tilings
 -------------

@@ -25,10 +25,13 @@ class Context:
 
     def record(self, cls, late=False):
         bit = 1 << regs.ERR_BIT[cls]
+        if self.err & bit:
+            # A record that is certain by the end of frame settles a class first seen as late
+            if not late and self.output is None:
+                self.late &= ~bit
+            return
         if late:
             self.late |= bit
-        if self.err & bit:
-            return
         self.err |= bit
         self.model.count_error(regs.ERR_BIT[cls])
         if self.output is not None and self.output.err == "0":
@@ -43,6 +46,7 @@ class LongFrame:
         self.height = ctx.cfg["HEIGHT"]
         self.stagger = ctx.cfg["STAGGER"]
         self.lines = []  # raw beats per line, None when absent
+        self.partial = {}  # line -> beats that went to the ring of a line cut short
         self.closed = False
         self.paired = False
         self.released = False
@@ -310,6 +314,7 @@ class Model:
             return
         if len(beats) < half:
             f.ctx.record("GEOM_L")
+            f.partial[len(f.lines)] = len(beats)
             f.lines.append(None)
             self.dram.append(("ring_part", f.width, np.array(beats, np.int64).reshape(-1)))
         else:
@@ -358,6 +363,7 @@ class Model:
             beats = beats + [beats[-1]] * (f.width // 2 - len(beats))
             f.lines.append(np.array(beats, np.int64).reshape(-1))
         else:
+            f.partial[len(f.lines)] = len(beats)
             f.lines.append(None)
             self.dram.append(("ring_part", f.width, np.array(beats, np.int64).reshape(-1)))
         ex.skip_to_last = not last
@@ -393,6 +399,7 @@ class Model:
         ex = self.ex[LONG]
         if ex.frame is lf and ex.state == "frame":
             if ex.line and not ex.skip_to_last:
+                lf.partial[len(lf.lines)] = len(ex.line)
                 self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
             ex.line = []
             ex.skip_to_last = False
@@ -433,26 +440,30 @@ class Model:
         lf.released = True
         lf.closed = True
         lf.ctx.record("MISSING")
-        partial = 0
         if self.ex[LONG].frame is lf:
             ex = self.ex[LONG]
             if ex.state == "frame" and ex.line and not ex.skip_to_last:
+                lf.partial[len(lf.lines)] = len(ex.line)
                 self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
-                partial = len(ex.line)
             ex.state = "drop"
-        self.released_write_errors(lf, partial)
+        self.unread_write_errors(lf, ())
 
-    def released_write_errors(self, lf, partial):
-        """A released long frame is never read, but a failed ring write of one of its lines still
-        records RING_ERR for it. The response can come after its context went to a later frame,
-        which must not see it."""
-        written = -(-partial * 2 * self.in_bits // BURST_BITS)
+    def unread_write_errors(self, lf, read):
+        """A failed ring write records RING_ERR for its long frame also on a line that no short
+        frame reads: every line of a released frame, the lines past the end of a short frame that
+        ended early, and lines cut short. The reader never waits for such a line, so the response
+        can come after the end of frame has left or after the context went to a later frame, which
+        must not see it."""
         for kind, line, burst in self.mem_faults.get(lf.tag, []):
-            if kind != "ring_w":
-                continue
-            whole = line < len(lf.lines) and lf.lines[line] is not None
-            if whole or (line == len(lf.lines) and burst < written):
+            if kind == "ring_w" and line not in read and burst < self.written_bursts(lf, line):
                 lf.ctx.record("RING_ERR", late=True)
+
+    def written_bursts(self, lf, line):
+        """Ring bursts written of a long line. A line cut short still writes the burst that holds
+        its last beat."""
+        if line < len(lf.lines) and lf.lines[line] is not None:
+            return ring_bursts(lf.width, self.in_bits)
+        return -(-lf.partial.get(line, 0) * 2 * self.in_bits // BURST_BITS)
 
     def release_unpaired(self):
         """An unpaired long frame that a long start of frame cuts can never pair, because only the
@@ -523,14 +534,18 @@ class Model:
         lf = sf.partner
         faults = self.mem_faults.get(lf.tag, []) if lf is not None else []
         werr = {line for kind, line, _ in faults if kind == "ring_w"}
+        read = set()
         for y in range(rows):
             if lf is None or y >= len(lf.lines) or lf.lines[y] is None:
                 continue
+            read.add(y)
             if y in werr:
                 sf.ctx.record("RING_ERR")
                 continue
             lng[y] = lf.lines[y]
             absent[y] = False
+        if lf is not None:
+            self.unread_write_errors(lf, read)
         beat_lo = np.arange(width // 2) * 2 * ib
         beat_hi = beat_lo + 2 * ib - 1
         for kind, line, burst in faults:

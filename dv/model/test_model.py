@@ -601,6 +601,62 @@ def test_late_ring_errors():
         raise AssertionError("a dropped read of a line in use was accepted")
 
 
+def test_unread_ring_write_errors():
+    m = small_model(1)
+    ring, geom_l, geom_s = (regs.ERR_BIT[k] for k in ("RING_ERR", "GEOM_L", "GEOM_S"))
+
+    def long_line(tag, sof, beats):
+        for k in range(beats):
+            m.beat(im.LONG, 100, 100, int(sof and k == 0), int(k == beats - 1), tag)
+
+    def frame(tag, short_lines=8, long_beats=None, first=0):
+        long_beats = long_beats or {}
+        for y in range(first, 8):
+            long_line(tag, y == 0, long_beats.get(y, 32))
+            if y >= 1 and y - 1 < short_lines:
+                send_line(m, im.SHORT, y == 1, 25, tag)
+        for y in range(7, short_lines):
+            send_line(m, im.SHORT, False, 25, tag)
+
+    # failed writes of long lines that the cut short frame never reads count once, and may come
+    # after the end of frame
+    m.run_one(("FAULT", 0, "ring_w", 6, 0))
+    m.run_one(("FAULT", 0, "ring_w", 7, 0))
+    frame(0, short_lines=2)
+    assert not m.outputs and m.err_cnt[ring] == 0
+    long_line(1, True, 32)
+    long_line(1, False, 32)
+    send_line(m, im.SHORT, True, 25, 1)
+    assert [o.tag for o in m.outputs] == [0]
+    assert m.outputs[0].err == "1" and m.outputs[0].ctx.late == 1 << ring
+    assert m.frame_status == (1 << ring) | (1 << geom_s) and m.frame_status_late == 1 << ring
+    assert m.err_cnt[ring] == 1 and m.irq_status & (4 << ring)
+    frame(1, first=2)
+    assert [o.tag for o in m.outputs] == [0, 1]
+    assert m.outputs[1].err == "0" and m.frame_status == 0 and m.err_cnt[ring] == 1
+
+    # a failed write of a line that the frame reads makes the class certain in either order
+    m.run_one(("FAULT", 2, "ring_w", 5, 0))
+    m.run_one(("FAULT", 2, "ring_w", 1, 0))
+    frame(2, short_lines=4)
+    frame(3)
+    assert m.outputs[2].ctx.late == 0 and m.outputs[2].err == "1"
+    assert m.outputs[3].err == "0" and m.err_cnt[ring] == 2 and m.err_cnt[geom_s] == 2
+
+    # a long line cut short is skipped, but the burst that holds its last beat is written
+    m.run_one(("FAULT", 4, "ring_w", 3, 0))
+    frame(4, long_beats={3: 20})
+    assert m.outputs[4].ctx.late == 1 << ring and m.outputs[4].err == "1"
+    assert m.err_cnt[ring] == 3 and m.err_cnt[geom_l] == 1
+
+    # a failed write of a line that no short frame reads is not counted twice for one frame
+    m.run_one(("FAULT", 5, "ring_w", 6, 0))
+    m.run_one(("FAULT", 5, "ring_w", 7, 0))
+    frame(5, short_lines=3)
+    frame(6)
+    assert m.err_cnt[ring] == 4 and [o.err for o in m.outputs[5:]] == ["1", "0"]
+
+
 def test_width_clamp():
     f = regs.Fields(1280, 10)
     values = f.reset()
