@@ -32,7 +32,7 @@ Features and cases
      - ``ratio_1``, ``ratio_16``, ``clip_both``, ``ghost_rect``, ``accuracy``
      - ``both_clipped``, ``ghost_weight_max``
    * - Temporal filter: blend, offsets, bypass rules, compander change
-     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``, ``tnr_odd_height`` (an odd ``HEIGHT`` of 11 with ``DY`` of 2 and 62, so that the row clamp lands on both parities below the last row), ``ghost_odd_height`` (13 rows, ``DY`` of -4 and 4, all three filters on), ``tnr_bad_after_wresp`` (a short line past ``HEIGHT`` 400 cycles after the last line of a filtered frame, after its last reference row was answered and while its end of frame is held at the output, so the next frame must bypass), ``tnr_first_after_enable_missing`` (``ENABLE`` cleared 300 cycles before a frame's long start of frame and set again 100 cycles after its short one, so both are discarded, then a long frame without a short exposure, released at S + 3 lines, so the next whole frame is the first to reach the filter and must bypass), ``tnr_look_dropped`` (the minimum-period timing of ``min_period_tnr_dense`` with a write error on reference row 12 of frame 3, which reaches the filter after frame 4 has started its reads ahead and before frame 4 is decided, so frame 4 bypasses and drops them), ``tnr_look_dropped_first`` (the same on frame 1, the first filtered frame, whose buffer no later frame reads), ``tnr_first_after_enable_regranted`` (``ENABLE`` cleared and set between the grants of a filtered frame and the next one, whose first beat is held at the join by ring write responses until the filtered frame has left and two later frames are granted, one of them with its context, a known issue), ``tnr_look_dropped_held`` (the reads ahead of ``tnr_look_dropped_first`` held behind an output stall of 500 cycles, so that the frame reads ten bursts before it drops them, a known issue), ``tnr_look_offsets`` (``DY`` and ``DX`` of +64, -64 and small values changed on every frame at the minimum period), ``tnr_look_reset`` (reset with reads ahead outstanding) and ``tnr_look_ring_err`` (a ring read error on the last line of the frame before, after the next frame has started its reads ahead)
+     - ``tnr_static``, ``tnr_moving``, ``tnr_offsets``, ``tnr_bypass``, ``comp_change``, ``width_change``, ``nr_toggle``, ``noise_tnr``, ``tnr_motion_highlight``, ``tnr_odd_height`` (an odd ``HEIGHT`` of 11 with ``DY`` of 2 and 62, so that the row clamp lands on both parities below the last row), ``ghost_odd_height`` (13 rows, ``DY`` of -4 and 4, all three filters on), ``tnr_bad_after_wresp`` (a short line past ``HEIGHT`` 400 cycles after the last line of a filtered frame, after its last reference row was answered and while its end of frame is held at the output, so the next frame must bypass), ``tnr_first_after_enable_missing`` (``ENABLE`` cleared 300 cycles before a frame's long start of frame and set again 100 cycles after its short one, so both are discarded, then a long frame without a short exposure, released at S + 3 lines, so the next whole frame is the first to reach the filter and must bypass), ``tnr_look_dropped`` (the minimum-period timing of ``min_period_tnr_dense`` with a write error on reference row 12 of frame 3, which reaches the filter after frame 4 has started its reads ahead and before frame 4 is decided, so frame 4 bypasses and drops them), ``tnr_look_dropped_first`` (the same on frame 1, the first filtered frame, whose buffer no later frame reads), ``tnr_first_after_enable_regranted`` (``ENABLE`` cleared and set between the grants of a filtered frame and the next one, whose first beat is held at the join by ring write responses until the filtered frame has left and two later frames are granted, one of them with its context), ``tnr_look_dropped_held`` (the reads ahead of ``tnr_look_dropped_first`` held behind an output stall of 500 cycles, so that the frame reads ten bursts before it drops them), ``tnr_look_offsets`` (``DY`` and ``DX`` of +64, -64 and small values changed on every frame at the minimum period), ``tnr_look_reset`` (reset with reads ahead outstanding) and ``tnr_look_ring_err`` (a ring read error on the last line of the frame before, after the next frame has started its reads ahead)
      - ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``, ``tnr_offset_outside``
    * - Spatial filter and its flush
      - ``snr_edges``, ``snr_noise``, ``snr_odd_height`` (11 and 9 rows), ``snr_weights_b2b`` (spatial and range weights changed on each of ten back-to-back frames), ``cut_frame``, ``cut_3840``
@@ -71,7 +71,7 @@ Features and cases
      - ``unpaired_cut_long``, ``late_short_lead``, ``early_short_release``, ``early_short_pair``
      -
    * - Error responses on each stream
-     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr``, ``ring_werr_after_regrant`` (a failed write of the line that releases a long frame without a short partner, answered after the next long frame has taken the freed context) and ``ring_rerr_after_regrant`` (a failed read of a line that a frame cut short fetched and dropped, answered after a later frame has taken that frame's context), in both of which the later frame must leave clean and ``ERR_CNT`` must count the error once, and ``ring_werr_after_two_regrants`` (two failed ring writes of a long frame released without a partner, answered 1,900 cycles late after its context was granted twice, counted once), ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under`` (a ring response more than two frame periods late, fail, known issues) (verification note, Ring errors after a context is granted again)
+     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr``, ``ring_werr_released_regranted`` (reduced from a random campaign, a long frame released without a partner whose failed ring write returns after the next long start of frame took its context), ``ring_werr_unread_after_cut`` (a failed write of a long line that a frame cut short never reads, counted for that frame), ``ring_werr_after_regrant`` (a failed write of the line that releases a long frame without a short partner, answered after the next long frame has taken the freed context) and ``ring_rerr_after_regrant`` (a failed read of a line that a frame cut short fetched and dropped, answered after a later frame has taken that frame's context), in both of which the later frame must leave clean and ``ERR_CNT`` must count the error once, and ``ring_werr_after_two_regrants`` (two failed ring writes of a long frame released without a partner, answered 1,900 cycles late after its context was granted twice, counted once), ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under`` (a ring response more than two frame periods late, fail, known issues) (verification note, Ring errors after a context is granted again)
      - ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``
    * - Two paired short starts of frame in one output stall with the short FIFO at its fill limit, each taking an entry kept for it, then exact frames
      - ``two_sof_in_stall`` in the ``inu_stg`` unit testbench
@@ -98,7 +98,7 @@ Features and cases
      - ``enable_clear_cut_short``, ``enable_clear_cut_lead`` (a short frame cut between lines 4 and 5 while its long frame leads by 8 lines, with a join end and a poll, so that the frame leaves before its long frame ends), ``enable_clear_discard_b2b`` (the discarded short start of frame that ends a frame cut mid-line is followed three cycles later by another with no short frame open, then by a frame whose starts of frame are both discarded and in which ``ENABLE`` is set again before short line 3. A poll checks that only the cut frame has left, and ``STATUS.CTX_BUSY`` is read at 0), ``enable_clear_cut_sfifo_full`` (output stalls that fill the short FIFO and drop the rest of a frame, and last past a short start of frame that arrives while ``ENABLE`` is clear, which must end that frame. In the second stall a frame with both starts of frame taken follows the discarded one, see the known-issues list), ``unit/rx`` (the frame end expected from the testbench's own rule, on both exposures), ``discarded_sof_ends_frame``, ``frame_end_waits_for_room`` and ``frame_end_leaves_sof_entry`` (the frame end waits behind a full FIFO and the paired start of frame after it takes a kept entry) in the ``inu_stg`` unit testbench
      -
    * - Overflow of the short FIFO and recovery
-     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_long_sof_s2`` and ``overflow_long_sof_s0`` (a long frame dropped from its first beat, at stagger 2 and 0), ``overflow_long_rest_early`` (a long frame dropped from line 2 at stagger 8, still paired), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines. The frame must not leave before the next short start of frame, and every line of its long frame is written to the ring), ``overflow_discarded_sof`` (3840 x 8, the short FIFO held full by an output stall across a frame whose two starts of frame arrive while ``ENABLE`` is clear, then a paired short start of frame in the same stall) and ``overflow_two_sof_stall`` (two short starts of frame in one output stall with the FIFO full). Both fail and are in the known-issues list
+     - ``stall_overflow`` (output stall), ``stall_mem_overflow`` (memory held at 2% of its bandwidth), ``sfifo_peak_full``, ``sfifo_full_2686_13_37`` (the short FIFO filled at a depth of 2,686), ``overflow_tnr_line`` (a short line padded in the middle of a filtered frame, then a bypassed and a filtered frame), ``overflow_dense_tnr`` (dense 64-pixel lines, the rest of a long frame dropped), ``overflow_long_sof`` (memory requests held until two long frames are dropped, the second from its start of frame, with the short start of frame one cycle after it and, in a second pair, two cycles after it), ``overflow_long_sof_s2`` and ``overflow_long_sof_s0`` (a long frame dropped from its first beat, at stagger 2 and 0), ``overflow_long_rest_early`` (a long frame dropped from line 2 at stagger 8, still paired), ``overflow_early_end`` (the rest of a short frame dropped while the long exposure leads by 8 of 32 lines. The frame must not leave before the next short start of frame, and every line of its long frame is written to the ring), ``overflow_discarded_sof`` (3840 x 8, the short FIFO held full by an output stall across a frame whose two starts of frame arrive while ``ENABLE`` is clear, then a paired short start of frame in the same stall) and ``overflow_two_sof_stall`` (two short starts of frame in one output stall with the FIFO full). Both pass
      - ``overflow_recovered``
    * - Reset under traffic and the first cycle after it
      - ``reset_mid_frame`` (plain path, stagger 8), ``reset_mid_tnr`` (temporal and spatial filters on)

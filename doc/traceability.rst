@@ -94,7 +94,7 @@ Function
      - met
    * - The filter bypasses the first frame after enable and the frame after a bad frame.
      - Datapath: Temporal filter
-     - ``tnr_bypass``, ``width_change``, ``reset_mid_tnr``, ``tnr_bad_after_wresp`` (the bad frame's error class recorded after its reference writes were answered), ``tnr_first_after_enable_missing`` (a long frame released without a partner after ``ENABLE`` is set leaves the bypass to the next frame), ``tnr_look_dropped`` and ``tnr_look_dropped_first`` (a frame that read ahead bypasses because the frame before recorded a write error after the reads started), ``tnr_first_after_enable_regranted`` (the frame before's context is granted again before the first frame after a rise of ``ENABLE`` reaches the filter, fails, known issues), ``cut_no_context_mixed`` (a frame accepted before ``ENABLE`` is cleared reaches the filter after it is set again and is not the one bypassed), ``unit/tnr`` (section ``marks``: a class of the frame before recorded after its reference writes and its output, the context of the frame before granted again to a frame that never reaches the filter and then to one that does, and ``ENABLE`` cleared and set after a frame's grant and before its first beat, in the middle of a frame, twice, after each of two consecutive grants, and in the cycle of a grant), ``model/test_model``, ``unit/csr`` (a rise of ``ENABLE`` leaves every context's settings as committed), cover points ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``.
+     - ``tnr_bypass``, ``width_change``, ``reset_mid_tnr``, ``tnr_bad_after_wresp`` (the bad frame's error class recorded after its reference writes were answered), ``tnr_first_after_enable_missing`` (a long frame released without a partner after ``ENABLE`` is set leaves the bypass to the next frame), ``tnr_look_dropped`` and ``tnr_look_dropped_first`` (a frame that read ahead bypasses because the frame before recorded a write error after the reads started), ``tnr_first_after_enable_regranted`` (the frame before's context is granted again before the first frame after a rise of ``ENABLE`` reaches the filter), ``cut_no_context_mixed`` (a frame accepted before ``ENABLE`` is cleared reaches the filter after it is set again and is not the one bypassed), ``unit/tnr`` (section ``marks``: a class of the frame before recorded after its reference writes and its output, the context of the frame before granted again to a frame that never reaches the filter and then to one that does, and ``ENABLE`` cleared and set after a frame's grant and before its first beat, in the middle of a frame, twice, after each of two consecutive grants, and in the cycle of a grant), ``model/test_model``, ``unit/csr`` (a rise of ``ENABLE`` leaves every context's settings as committed), cover points ``tnr_bypass_first``, ``tnr_bypass_bad``, ``tnr_bypass_geometry``, ``tnr_bypass_base``.
      -
      - met
    * - 5x5 same-colour spatial filter with range weights from the noise model.
