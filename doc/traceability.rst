@@ -292,7 +292,7 @@ Sign-off
    * - 90% of lines and branches, every exclusion with a reason, and the cover points of the test plan.
      - Test plan: Code coverage
      - ``make coverage``, which fails below 90% or on a missed cover point. ``dv/coverage_waivers.txt`` holds no waiver.
-     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 25 of 25 RTL cover statements (``make coverage``)
+     - 98.6% lines, 99.3% branches, 19 of 19 cover points, 27 of 27 RTL cover statements (``make coverage``)
      - met
    * - Formal proofs of ordering, ownership and progress where the block has them.
      - Formal verification
@@ -327,8 +327,8 @@ Sign-off
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 1,657 s on two cores with the other cores loaded (``.ci/run``)
-     - missed by 150 s on a loaded machine, not timed on an idle one (known issues)
+     - 1,095 s on two cores with other cores loaded (``.ci/run``)
+     - met on a loaded machine, not timed on an idle one (known issues)
    * - A release has every feature and no known data corruption or hang.
      - Known issues
      - ``release_reuse`` and the other release cases of ``unit/stg``, the ``release_unpaired_*`` top-level cases and the ring reader model of ``make model`` for the release of slots, which was the last known hang. ``tnr_odd_height`` for the reference row clamp at an odd ``HEIGHT``, the last known corruption, found by the stress runs outside the suite (verification note, Stress runs).

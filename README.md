@@ -58,7 +58,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 18 minutes on two cores (1,063 s, `env HOME=<empty folder> CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present RTL, while two layouts loaded the other cores): lint 20 s, elab 17 s, test 533 s, coverage 3 s, formal 32 s, mutants 453 s, and it ended with `216 passed, 0 failed`, with two expected failures (`min_period_64x15_s12_l86` and its `_snr` copy, Known issues). Six reduced cases of a random campaign were added to the suite after that run. They are expected failures too (Known issues), and were run alone on the same RTL with that outcome. Three more, from the ring error campaign, were run alone on the RTL that counts late ring errors, with the same outcome. It has not been timed on an idle machine.
+`.ci/run` took 18 minutes on two cores (1,095 s, `env HOME=<empty folder> CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present RTL, while a layout loaded other cores): lint 17 s, elab 19 s, test 552 s, coverage 3 s, formal 34 s, mutants 465 s, and it ended with `226 passed, 0 failed`, with eleven expected failures (Known issues). It has not been timed on an idle machine.
 
 ## Measured results
 
@@ -80,12 +80,12 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by every unit and partition: `inu_rx`, `inu_stg`, `inu_mem`, `inu_mrg`, `inu_stat`, the three partitions of `inu_csr`, `inu_snr` and `inu_tnr` (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 27 s, run 72 s) | `make gls` |
 | Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,766 cycles, 512 of 512 output beats compared with the reference model, 196 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 31 s, run 647 s) | `make gls` |
-| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 25 of 25 RTL cover statements | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 27 of 27 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, nine deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the four builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
-| CI time, six targets | aims at half an hour | 1,657 s on two cores, other cores loaded | `.ci/run` |
+| CI time, six targets | aims at half an hour | 1,095 s on two cores, other cores loaded | `.ci/run` |
 
 The coverage figures are from the `.ci/run` above, one run of the whole suite with random initial state.
 
@@ -111,7 +111,7 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The two sides of a unit boundary share the minimum delay: an output must hold its data for 16 ps past the clock (output minimum -16 ps) and an input counts on exactly that (input minimum 16 ps), half the fastest clock-to-output delay of the library's flip-flops at the BC corner, so hold across the boundary is signed off by the units on both sides. Hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
 
-Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and the two context partitions of `inu_csr` 25% with a placement density of 0.40 for their dense selects. `inu_mrg` repairs hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left and bottom edges and the lower right corner to the macros. `syn/config.mk` gives the reason for each.
+Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and the two context partitions of `inu_csr` 25% with a placement density of 0.40 for their dense selects. `inu_mrg` repairs hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left and bottom edges and the lower right corner to the macros and sit two tracks apart. `syn/config.mk` gives the reason for each.
 
 `inu_snr`, `inu_tnr` and `inu_csr` are too large to route in 24 GB as one top (about 86,000, 80,000 and 55,000 cells, and detailed routing needs about 0.3 GB per thousand cells), so each is laid out as three partitions (architecture note, Partitions). A partition is laid out as its own top from the same `syn/config.mk` and `syn/constraint.sdc`, with the same port budgets. No partition has an input-to-output path except the six paths of `inu_csr` that pass through its APB sequencer in `inu_csr_bus`. The other five units run whole.
 
@@ -122,7 +122,7 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | Unit or partition | Attempt | RTL | Cells | Utilization | Setup WC / BC | Hold WC / BC | Recovery WC / removal BC | Nets unrouted | DRC | Hours, peak GB | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | inu_rx | 1 | present | 16,543 | 32% | +432.4 / +876.9 | +25.6 / +10.3 | +935.9 / +27.0 | 0 of 17,978 | 0 | 0.91, 5.7 | met |
-| inu_stg | 2 | present | 23,017 | 26% | +127.4 / +276.9 | +20.2 / +1.7 | +659.7 / +6.5 | 0 of 25,018 | 0 | 0.90, 12.9 | met |
+| inu_stg | 2 | present | 23,720 | 26% | +92.0 / +260.2 | +28.1 / +9.0 | +783.9 / +31.9 | 0 of 25,793 | 0 | 0.80, 13.3 | met |
 | inu_mem | 1 | present | 3,333 | 53% | +103.5 / +263.9 | +20.2 / +6.9 | +1,043.6 / +15.4 | 0 of 4,088 | 0 | 0.20, 1.8 | met |
 | inu_mrg | 1 | present | 35,823 | 42% | +460.2 / +996.8 | +87.0 / +25.0 | +1,047.5 / +44.2 | 0 of 36,287 | 0 | 0.81, 11.2 | met |
 | inu_stat | 1 | present | 12,850 | 42% | +203.8 / +312.8 | +31.2 / +10.9 | +793.1 / +29.4 | 0 of 14,740 | 0 | 1.37, 5.8 | met |
@@ -136,11 +136,11 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | inu_tnr_back | 1 | present | 26,256 | 42% | +283.0 / +691.8 | +32.4 / +13.2 | +1,147.5 / +13.2 | 0 of 26,507 | 0 | 0.73, 8.0 | met |
 | inu_tnr_ctrl | 1 | present | 22,855 | 43% | +227.4 / +760.8 | +19.9 / +10.5 | +738.9 / +22.3 | 0 of 24,840 | 0 | 0.78, 7.4 | met |
 
-Every row that met has every net routed and no DRC violation. The runs ran two to five at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each. A run that reached detailed routing waited there while the expected peaks of the detailed routings already running and its own would have passed about 20 GB, and the hours in the table leave out that wait. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 28% to 44% utilization, and 0.56 GB per thousand for `inu_stg` at 26%, whose die is sized for its tallest macro. The first attempt of `inu_stg` with the present constraints stopped in clock-tree synthesis, because 37 hold buffers on its read-data inputs found no room between the bottom edge and the read FIFO macros above it (DPL-0036). Its pins then left that edge and the lower right corner, and the second attempt met. Every other unit and partition met at its first attempt on the present RTL. Each run took the tree of its day, and for `inu_stg`, `inu_mrg` and `inu_snr_mean` the only later change that their RTL reads is a set of package types and functions that they do not use.
+Every row that met has every net routed and no DRC violation. The runs ran two to five at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each. A run that reached detailed routing waited there while the expected peaks of the detailed routings already running and its own would have passed about 20 GB, and the hours in the table leave out that wait. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 28% to 44% utilization, and 0.56 GB per thousand for `inu_stg` at 26%, whose die is sized for its tallest macro. On the present RTL the first attempt of `inu_stg` stopped in global routing, because its pins, one track apart on the right edge, overflowed the router's capacity of the edge cells there (GRT-0116, 7 on 6, 3 in all). With its pins two tracks apart the second attempt met. Every other unit and partition met at its first attempt on the RTL that it sees now. Each run took the tree of its day, and for `inu_mrg` and `inu_snr_mean` the only later change that their RTL reads is a set of package types and functions that they do not use.
 
 ## Release
 
-Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, every unit and partition meets every layout criterion. The temporal filter now starts a frame's reference reads while the frame before still runs, and the frames of every case at the shortest legal period keep up, except three that the interface note allows and the block cannot follow (Known issues): `min_period_64x15_s12_l86` and its `_snr` copy need 73.7% of the memory's peak against the 75% of the memory model and pass at 100%, and `tnr_offset_bottom_min_period`, whose `DY` of 64 makes every row read the last rows of the reference, waits for the frame before's last write responses in every frame, which the context budget of the note leaves out. A frame whose last short line ends short no longer waits for a later start of frame, and a write of `WIDTH` above `MAX_WIDTH` stores `MAX_WIDTH`, so it no longer holds a frame (`width_above_max`). A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states. A ring error that returns after its frame's context has gone to a later frame marks that later frame bad (design review, W1, Known issues).
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, every unit and partition meets every layout criterion. The frames of every case at the shortest legal period keep up except two, which the interface note allows and the block cannot follow (Known issues): `min_period_64x15_s12_l86` and its `_snr` copy need 73.7% of the memory's peak against the 75% of the memory model and pass at 100%. Runs outside the suite found two more such timings with the memory at 75%, frames of 172 x 16 and 176 x 13 (Known issues). Frames with the temporal filter on and a positive `DY` have a period bound of their own in the interface note (Configuration and shadowing), which `tnr_offset_bottom_min_period` and the three `min_period_dy_` cases meet. A ring error that returns after its frame's context has gone to a later frame is counted for its own frame and recorded on no frame. Only `ERR_CNT` can be off by one, when the response comes back more than two frame periods late (Known issues). A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states.
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
