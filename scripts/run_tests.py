@@ -299,26 +299,34 @@ def run_case(name, path, case, binary, build_reason, coverage, timeout):
 
 # ONE UNIT TESTBENCH
 def unit_benches(unit):
-    """(test name, testbench file, file list) of every tb_*.sv in a unit folder."""
+    """(test name, testbench file, file list, further sources) of every tb_*.sv in a unit folder.
+    A bench whose name extends another bench of the folder (tb_inu_stg_w1280 of tb_inu_stg) is a
+    wrapper of it, and is built from that bench's sources unless it has a file list of its own."""
     src = os.path.join(UNITS, unit)
+    tops = [os.path.splitext(os.path.basename(tb))[0]
+            for tb in sorted(glob.glob(os.path.join(src, "tb_*.sv")))]
     benches = []
-    for tb in sorted(glob.glob(os.path.join(src, "tb_*.sv"))):
-        top = os.path.splitext(os.path.basename(tb))[0]
+    for top in tops:
         stem = top[3:]
         short = stem[4:] if stem.startswith("inu_") else stem
-        flist = None
-        for cand in (f"files_{stem}.f", f"files_{short}.f", "files.f"):
-            if os.path.exists(os.path.join(src, cand)):
-                flist = cand
-                break
+        wrapped = [t for t in tops if top.startswith(t + "_")]
+        own = [f"files_{stem}.f", f"files_{short}.f"]
+        flist = next((c for c in own if os.path.exists(os.path.join(src, c))), None)
+        extra = []
+        if flist is None and wrapped:
+            inner = max(wrapped, key=len)
+            flist = next(b[2] for b in benches if b[1] == inner)
+            extra = next(b[3] for b in benches if b[1] == inner) + [inner + ".sv"]
+        if flist is None and os.path.exists(os.path.join(src, "files.f")):
+            flist = "files.f"
         name = f"unit/{unit}" if short == unit else f"unit/{unit}/{short}"
-        benches.append((name, top, flist))
+        benches.append((name, top, flist, extra))
     if not benches and os.listdir(src):
-        benches.append((f"unit/{unit}", f"tb_{unit}", None))
+        benches.append((f"unit/{unit}", f"tb_{unit}", None, []))
     return benches
 
 
-def run_unit(unit, name, top, flist, coverage, threads, timeout):
+def run_unit(unit, name, top, flist, extra, coverage, threads, timeout):
     start = time.time()
     src = os.path.join(UNITS, unit)
     rel = os.path.relpath(src, ROOT)
@@ -341,7 +349,8 @@ def run_unit(unit, name, top, flist, coverage, threads, timeout):
         if code != 0:
             return fail("pre.py " + ("timed out" if code is None else f"exit {code}: {first_error(text)}"))
     # file lists name their files from the top of the work tree
-    cmd = VERILATOR + UNIT_OPTIONS + ["-j", str(threads), "-f", f"{rel}/{flist}", f"{rel}/{top}.sv",
+    cmd = VERILATOR + UNIT_OPTIONS + ["-j", str(threads), "-f", f"{rel}/{flist}"]
+    cmd += [f"{rel}/{f}" for f in extra] + [f"{rel}/{top}.sv",
                                      "--top-module", top, "--Mdir", out, "-o", f"V{top}"]
     cmd += COVERAGE if coverage else []
     code, text = run(cmd, ROOT, log, timeout, build_env())
