@@ -308,7 +308,7 @@ Top-level runs start from a random state. The testbench is built with ``--x-init
 Builds and runs
 ---------------
 
-``make test`` builds the top once for every set of build parameters that a case names, and every case with those parameters runs on that build. Every unit testbench found in ``dv/unit`` (a ``tb_*.sv`` file with its file list) is built and run as well, and a new case or testbench is picked up without a change to the scripts. All builds have assertions on and Verilator line and user coverage, so the same run gives the verdicts and the coverage data that ``make coverage`` reports on.
+``make test`` builds the top once for every set of build parameters that a case names, and every case with those parameters runs on that build. Every unit testbench found in ``dv/unit`` (a ``tb_*.sv`` file with its file list, or with the sources of the bench it wraps, such as ``tb_inu_stg_w1280`` of ``tb_inu_stg``) is built and run as well, and a new case or testbench is picked up without a change to the scripts. All builds have assertions on and Verilator line and user coverage, so the same run gives the verdicts and the coverage data that ``make coverage`` reports on.
 
 The cases name four builds: the default, the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37). We took the least round values in between that the interface note allows. ``MAX_WIDTH`` need only be even, and 2,686 pixels make 1,343 beats a line, so the short FIFO and the line buffers get depths that are not powers of two, and a full-width ring line at 13 bits ends in a partly used byte of a burst that holds one beat of the line. Three cases run on that build:
 
