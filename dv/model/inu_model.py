@@ -314,9 +314,8 @@ class Model:
             return
         if len(beats) < half:
             f.ctx.record("GEOM_L")
-            f.partial[len(f.lines)] = len(beats)
+            self.write_part(f, beats)
             f.lines.append(None)
-            self.dram.append(("ring_part", f.width, np.array(beats, np.int64).reshape(-1)))
         else:
             f.lines.append(np.array(beats, np.int64).reshape(-1))
             self.dram.append(("ring", f.width, f.lines[-1]))
@@ -363,9 +362,8 @@ class Model:
             beats = beats + [beats[-1]] * (f.width // 2 - len(beats))
             f.lines.append(np.array(beats, np.int64).reshape(-1))
         else:
-            f.partial[len(f.lines)] = len(beats)
+            self.write_part(f, beats)
             f.lines.append(None)
-            self.dram.append(("ring_part", f.width, np.array(beats, np.int64).reshape(-1)))
         ex.skip_to_last = not last
         if len(f.lines) == f.height:
             if dest == SHORT:
@@ -399,8 +397,7 @@ class Model:
         ex = self.ex[LONG]
         if ex.frame is lf and ex.state == "frame":
             if ex.line and not ex.skip_to_last:
-                lf.partial[len(lf.lines)] = len(ex.line)
-                self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
+                self.write_part(lf, ex.line)
             ex.line = []
             ex.skip_to_last = False
             ex.state = "drop"
@@ -443,8 +440,7 @@ class Model:
         if self.ex[LONG].frame is lf:
             ex = self.ex[LONG]
             if ex.state == "frame" and ex.line and not ex.skip_to_last:
-                lf.partial[len(lf.lines)] = len(ex.line)
-                self.dram.append(("ring_part", lf.width, np.array(ex.line, np.int64).reshape(-1)))
+                self.write_part(lf, ex.line)
             ex.state = "drop"
         self.unread_write_errors(lf, ())
 
@@ -457,6 +453,11 @@ class Model:
         for kind, line, burst in self.mem_faults.get(lf.tag, []):
             if kind == "ring_w" and line not in read and burst < self.written_bursts(lf, line):
                 lf.ctx.record("RING_ERR", late=True)
+
+    def write_part(self, lf, beats):
+        """The ring write of the long line in progress, cut short after these beats."""
+        lf.partial[len(lf.lines)] = len(beats)
+        self.dram.append(("ring_part", lf.width, np.array(beats, np.int64).reshape(-1)))
 
     def written_bursts(self, lf, line):
         """Ring bursts written of a long line. A line cut short still writes the burst that holds
