@@ -1300,12 +1300,22 @@ module tb_inu_stg;
     sof_gate_until = at;
   endtask
 
-  task automatic show_old(input string name);
+  // Unit u took context 0 again in the planned cycle and had its own error named on err_o, and
+  // unit 0, which gave the context up, is counted late where late is set.
+  task automatic regrant_end(input string name, input int u, input longint at, input bit late);
     string outcome;
+    if (u_ctx[u] != 0 || grant_at[u] != at) begin
+      fail($sformatf(
+           "%s: unit %0d took context %0d at %0d, not 0 at %0d", name, u, u_ctx[u], grant_at[u], at));
+    end
+    if (!sb_sent[u]) fail($sformatf("%s: err_o never named unit %0d", name, u));
+    if (late && !sb_late[0]) fail($sformatf("%s: unit 0 not counted late", name));
+    if (sb_late[0]) old_late_runs++;
     if (sb_late[0]) outcome = "counted late";
     else if (sb_sent[0]) outcome = "named on err_o";
     else outcome = "not seen";
     $display("%s: unit 0 %s", name, outcome);
+    alloc_end(name);
   endtask
 
   // Unit 0 is a long frame without a partner on context 0, released at S + 3 lines while the
@@ -1338,18 +1348,8 @@ module tb_inu_stg;
         wrsp_release = at + longint'(offset);
       end
     join
-    if (u_ctx[1] != 0 || grant_at[1] != at) begin
-      fail($sformatf(
-           "%s: unit 1 took context %0d at %0d, not 0 at %0d", name, u_ctx[1], grant_at[1], at));
-    end
-    if (!sb_sent[1]) fail($sformatf("%s: err_o never named unit 1", name));
-    if (kind != 2 && offset >= 0 && !sb_late[0]) begin
-      fail($sformatf("%s: unit 0 not counted late", name));
-    end
     if (kind == 0 && sb_sent[0]) old_sent_runs++;
-    if (sb_late[0]) old_late_runs++;
-    show_old(name);
-    alloc_end(name);
+    regrant_end(name, 1, at, kind != 2 && offset >= 0);
   endtask
 
   // Unit 0 (context 0) is cut after four short lines while the reads of its long lines 4 and 5
@@ -1382,15 +1382,7 @@ module tb_inu_stg;
         rdat_release = at + longint'(offset) - 15;  // the error is taken with the last beat
       end
     join
-    if (u_ctx[2] != 0 || grant_at[2] != at) begin
-      fail($sformatf(
-           "%s: unit 2 took context %0d at %0d, not 0 at %0d", name, u_ctx[2], grant_at[2], at));
-    end
-    if (!sb_sent[2]) fail($sformatf("%s: err_o never named unit 2", name));
-    if (offset >= 0 && !sb_late[0]) fail($sformatf("%s: unit 0 not counted late", name));
-    if (sb_late[0]) old_late_runs++;
-    show_old(name);
-    alloc_end(name);
+    regrant_end(name, 2, at, offset >= 0);
   endtask
 
   // Two long frames without a partner take context 0 in turn, 1,300 cycles apart, while the
@@ -1516,7 +1508,7 @@ module tb_inu_stg;
     rst_ni <= 1'b1;
     @(posedge clk_i);
 
-    // Ring errors that outlive two grants of their context run alone, since they fail.
+    // Ring errors that outlive two grants of their context run in a bench of their own.
     if (REGRANT != 0) begin
       late_twice_run(0);
       late_twice_run(1);
