@@ -425,4 +425,4 @@ We reviewed the count of a ring error whose frame has given up its context (arch
    * - Z2. Two marks still share a record three frames back. Frames 2 to 4 have no short exposure and take context 0 in turn, and the failed ring write of frame 2 is answered 4,500 cycles late, after frame 5 took the context. Frames 2 and 3 share a record, so the failed write of frame 3 is not counted. A frame cut short whose dropped read fails 9,000 cycles late, after two long frames without a partner held its context, is counted twice or not at all in the same way.
      - low
      - None. The response must come back more than two long-frame periods late, and only ``ERR_CNT`` is off by one. An exact count needs a record for every frame with ring traffic in flight (Known issues).
-     - ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under`` (fail, known issues)
+     - ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under``, ``ring_werr_late_two_frames`` (fail, known issues)
