@@ -27,6 +27,7 @@ package inu_pkg;
   localparam int unsigned BurstAddrW = AddrW - 8;  // address of a 256-byte burst
   localparam int unsigned MaxReadOut = 16;
   localparam int unsigned RingSlots = 128;
+  localparam int unsigned RingNumW = $clog2(RingSlots);  // number of a frame with ring lines
   localparam int unsigned SlackW = 16;
 
   // MEMORY STREAMS

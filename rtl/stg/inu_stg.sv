@@ -83,6 +83,7 @@ module inu_stg
   logic frame_ok;
   logic [CtxW-1:0] frame_ctx;
   logic line_alloc;
+  logic [RingNumW-1:0] line_num;
   logic open_valid;
   logic [SeqW-1:0] open_seq;
   logic line_bad;
@@ -90,6 +91,7 @@ module inu_stg
   logic rsp_bad;
   logic [SeqW-1:0] rsp_bad_seq;
   logic [CtxW-1:0] rsp_bad_ctx;
+  logic [RingNumW-1:0] rsp_bad_num;
   logic [SeqW-1:0] done_seq;
 
   inu_stg_wr #(
@@ -113,6 +115,7 @@ module inu_stg
       .frame_ok_o      (frame_ok),
       .frame_ctx_o     (frame_ctx),
       .line_alloc_o    (line_alloc),
+      .line_num_i      (line_num),
       .open_valid_o    (open_valid),
       .open_seq_o      (open_seq),
       .line_bad_o      (line_bad),
@@ -120,6 +123,7 @@ module inu_stg
       .rsp_bad_o       (rsp_bad),
       .rsp_bad_seq_o   (rsp_bad_seq),
       .rsp_bad_ctx_o   (rsp_bad_ctx),
+      .rsp_bad_num_o   (rsp_bad_num),
       .done_seq_o      (done_seq),
       .wr_req_valid_o  (wr_req_valid_o),
       .wr_req_o        (wr_req_o),
@@ -231,6 +235,8 @@ module inu_stg
   logic lng_pop;
   logic rd_err;
   logic [CtxW-1:0] rd_err_ctx;
+  logic [RingNumW-1:0] rd_err_num;
+  logic [RingNumW-1:0] reader_num;
 
   inu_stg_rd #(
       .IN_BITS(IN_BITS),
@@ -248,6 +254,7 @@ module inu_stg
       .frame_ctx_i     (reader_ctx),
       .frame_paired_i  (reader_paired),
       .frame_first_i   (reader_first),
+      .frame_num_i     (reader_num),
       .frame_lines_i   (reader_lines),
       .frame_closed_i  (reader_closed),
       .look_seq_o      (look_seq),
@@ -274,6 +281,7 @@ module inu_stg
       .lng_err_o       (lng_err),
       .lng_pop_i       (lng_pop),
       .err_o           (rd_err),
+      .err_num_o       (rd_err_num),
       .err_ctx_o       (rd_err_ctx)
   );
 
@@ -371,26 +379,29 @@ module inu_stg
   // RING ERRORS
   // Pending errors are kept per context, so two in one cycle merge and leave one a cycle. A
   // ring line can be answered after its frame has given up its context and inu_csr has granted
-  // it again. Each context therefore keeps the first line allocated after its last two grants
-  // that ended a frame with ring lines, and whether RING_ERR has been counted for the frames
-  // below each mark. An error on a line below a mark is counted without a context, once for
-  // those frames. Lines in flight span far fewer than 128 sequence numbers, so a mark is
-  // compared in half the sequence space and retired once allocation has run 128 lines past it.
-  localparam int unsigned MarkN = 2;  // 0 the last grant, 1 the one before
+  // it again, any number of times. Every frame takes a number with its first ring line, each
+  // burst carries it, and one record per number says whether RING_ERR has been counted or
+  // recorded for that frame. An error of a number that no context holds is counted without a
+  // context, once. A response comes at most 128 lines after its line was allocated, and 128
+  // numbers take at least 128 lines, so a number is taken again only once its frame can no
+  // longer be answered.
+  localparam int unsigned NumN = 2 ** RingNumW;
 
   logic grant_q;
   logic [CtxW-1:0] grant_ctx_q;
-  logic [CtxN-1:0][MarkN-1:0][SeqW-1:0] mark_q;
-  logic [CtxN-1:0][MarkN-1:0][SeqW-1:0] mark_d;
-  logic [CtxN-1:0][MarkN-1:0] live_q;
-  logic [CtxN-1:0][MarkN-1:0] live_d;
-  logic [CtxN-1:0][MarkN-1:0] counted_q;  // RING_ERR counted for the frames below the mark
-  logic [CtxN-1:0][MarkN-1:0] counted_d;
-  logic [CtxN-1:0][MarkN-1:0] late_hit;
-  logic [CtxN-1:0][MarkN-1:0] late_new;
-  logic [CtxN-1:0][MarkN-1:0][SeqW-1:0] mark_lead;
-  logic [CtxN-1:0] used_q;  // a ring line allocated since the last grant
-  logic [CtxN-1:0] used_d;
+  logic [RingNumW-1:0] num_q;  // number of the last frame with ring lines
+  logic [RingNumW-1:0] num_d;
+  logic [CtxN-1:0][RingNumW-1:0] own_q;  // number of the frame that holds the context
+  logic [CtxN-1:0][RingNumW-1:0] own_d;
+  logic [CtxN-1:0] own_valid_q;  // that frame has ring lines
+  logic [CtxN-1:0] own_valid_d;
+  logic [NumN-1:0] counted_q;
+  logic [NumN-1:0] counted_d;
+  logic line_new;
+  logic rsp_late;
+  logic rd_late;
+  logic rsp_new;
+  logic rd_new;
   logic [CtxN-1:0] sent_q;  // RING_ERR delivered for the frame that holds the context
   logic [CtxN-1:0] sent_d;
   logic [CtxN-1:0] err_pend_q;
@@ -403,19 +414,6 @@ module inu_stg
   logic [1:0] late_q;
   logic [1:0] late_d;
 
-  // mark below which a line lies, MarkN if none
-  function automatic logic [1:0] mark_of(input logic [MarkN-1:0][SeqW-1:0] marks,
-                                         input logic [MarkN-1:0] live, input logic [SeqW-1:0] seq);
-    logic [SeqW-1:0] lag;
-    mark_of = 2'(MarkN);
-    for (int b = 0; b < MarkN; b++) begin
-      lag = seq - marks[b];
-      if (live[b] && lag[SeqW-1]) begin
-        mark_of = 2'(b);
-      end
-    end
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_q     <= 1'b0;
@@ -426,59 +424,46 @@ module inu_stg
     end
   end
 
+  // frame numbers
+  assign line_new = !own_valid_q[lng_i.ctx] || (grant_q && (grant_ctx_q == lng_i.ctx));
+  assign line_num = line_new ? num_q + 1'b1 : own_q[lng_i.ctx];
+  assign reader_num = own_q[reader_ctx];
+
   // An event that was on its way to a context in the cycle after that context's grant is
   // withheld, because the grant has already cleared the context for its new frame.
   assign err_withheld = grant_q && err_q.valid && (err_q.ctx == grant_ctx_q);
 
   always_comb begin
-    logic [1:0] rsp_mark;
-    logic [1:0] rd_mark;
+    // errors of a frame that holds its context, and of one that gave it up
+    rsp_late = rsp_bad && !(own_valid_q[rsp_bad_ctx] && (own_q[rsp_bad_ctx] == rsp_bad_num));
+    rd_late = rd_err && !(own_valid_q[rd_err_ctx] && (own_q[rd_err_ctx] == rd_err_num));
+    rsp_new = rsp_late && !counted_q[rsp_bad_num];
+    rd_new = rd_late && !counted_q[rd_err_num] && !(rsp_new && (rd_err_num == rsp_bad_num));
 
-    // errors of the frames below a mark and of the frame that holds the context
-    rsp_mark   = mark_of(mark_q[rsp_bad_ctx], live_q[rsp_bad_ctx], rsp_bad_seq);
-    rd_mark    = mark_of(mark_q[rd_err_ctx], live_q[rd_err_ctx], ret_seq);
     err_pend_d = err_pend_q;
-    late_hit   = '0;
     for (int i = 0; i < CtxN; i++) begin
       if (err_pend_q[i] && (err_q.ctx == CtxW'(i)) && err_q.valid) begin
         err_pend_d[i] = 1'b0;
       end
     end
-    if (rsp_bad) begin
-      if (rsp_mark < 2'(MarkN)) begin
-        late_hit[rsp_bad_ctx][rsp_mark[0]] = 1'b1;
-      end else begin
-        err_pend_d[rsp_bad_ctx] = 1'b1;
-      end
+    if (rsp_bad && !rsp_late) begin
+      err_pend_d[rsp_bad_ctx] = 1'b1;
     end
-    if (rd_err) begin
-      if (rd_mark < 2'(MarkN)) begin
-        late_hit[rd_err_ctx][rd_mark[0]] = 1'b1;
-      end else begin
-        err_pend_d[rd_err_ctx] = 1'b1;
-      end
+    if (rd_err && !rd_late) begin
+      err_pend_d[rd_err_ctx] = 1'b1;
     end
-    late_new = late_hit & ~counted_q;
-    counted_d = counted_q | late_hit;
 
     sent_d = sent_q;
     if (err_o.valid) begin
       sent_d[err_o.ctx] = 1'b1;
     end
-    used_d = used_q;
-    if (line_alloc) begin
-      used_d[lng_i.ctx] = 1'b1;
-    end
-    mark_d = mark_q;
-    for (int i = 0; i < CtxN; i++) begin
-      for (int b = 0; b < MarkN; b++) begin
-        mark_lead[i][b] = alloc_seq - mark_q[i][b];
-        live_d[i][b] = live_q[i][b] && !mark_lead[i][b][SeqW-1];
-      end
-    end
 
-    // The frame that gave the context up holds its errors until the grant. Its lines get a
-    // mark of their own, and the two oldest groups of frames share the last one.
+    // The frame that gave the context up holds its errors until the grant, and its record
+    // starts from what it has recorded.
+    counted_d = counted_q;
+    own_d = own_q;
+    own_valid_d = own_valid_q;
+    num_d = num_q;
     give_hit = 1'b0;
     give_new = 1'b0;
     if (grant_q) begin
@@ -486,23 +471,24 @@ module inu_stg
       give_new = give_hit && !sent_q[grant_ctx_q];
       err_pend_d[grant_ctx_q] = 1'b0;
       sent_d[grant_ctx_q] = 1'b0;
-      used_d[grant_ctx_q] = line_alloc && (lng_i.ctx == grant_ctx_q);
-      mark_d[grant_ctx_q][0] = alloc_seq;
-      if (used_q[grant_ctx_q]) begin
-        mark_d[grant_ctx_q][1] = mark_q[grant_ctx_q][0];
-        live_d[grant_ctx_q][1] = live_q[grant_ctx_q][0];
-        counted_d[grant_ctx_q][1] = counted_d[grant_ctx_q][0];
-        live_d[grant_ctx_q][0] = 1'b1;
-        counted_d[grant_ctx_q][0] = sent_q[grant_ctx_q] || give_hit;
+      own_valid_d[grant_ctx_q] = 1'b0;
+      if (own_valid_q[grant_ctx_q]) begin
+        counted_d[own_q[grant_ctx_q]] = sent_q[grant_ctx_q] || give_hit;
       end
+    end
+    if (rsp_late) begin
+      counted_d[rsp_bad_num] = 1'b1;
+    end
+    if (rd_late) begin
+      counted_d[rd_err_num] = 1'b1;
+    end
+    if (line_alloc && line_new) begin
+      num_d = line_num;
+      own_d[lng_i.ctx] = line_num;
+      own_valid_d[lng_i.ctx] = 1'b1;
     end
 
-    late_d = 2'(give_new);
-    for (int i = 0; i < CtxN; i++) begin
-      for (int b = 0; b < MarkN; b++) begin
-        late_d = late_d + 2'(late_new[i][b]);
-      end
-    end
+    late_d = 2'(give_new) + 2'(rsp_new) + 2'(rd_new);
 
     for (int i = 0; i < CtxN; i++) begin
       err_ready[i] = err_pend_q[i] && !(err_q.valid && (err_q.ctx == CtxW'(i))) &&
@@ -512,23 +498,23 @@ module inu_stg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_pend_q <= '0;
-      err_q      <= '0;
-      sent_q     <= '0;
-      used_q     <= '0;
-      counted_q  <= '0;
-      late_q     <= '0;
-      mark_q     <= '0;
-      live_q     <= '0;
+      err_pend_q  <= '0;
+      err_q       <= '0;
+      sent_q      <= '0;
+      counted_q   <= '0;
+      late_q      <= '0;
+      num_q       <= '0;
+      own_q       <= '0;
+      own_valid_q <= '0;
     end else begin
-      err_pend_q <= err_pend_d;
-      sent_q     <= sent_d;
-      used_q     <= used_d;
-      counted_q  <= counted_d;
-      late_q     <= late_d;
-      mark_q     <= mark_d;
-      live_q     <= live_d;
-      err_q      <= '0;
+      err_pend_q  <= err_pend_d;
+      sent_q      <= sent_d;
+      counted_q   <= counted_d;
+      late_q      <= late_d;
+      num_q       <= num_d;
+      own_q       <= own_d;
+      own_valid_q <= own_valid_d;
+      err_q       <= '0;
       for (int i = CtxN - 1; i >= 0; i--) begin
         if (err_ready[i]) begin
           err_q.valid <= 1'b1;
@@ -545,6 +531,35 @@ module inu_stg
   end
 
   assign err_late_o = late_q;
+
+`ifndef SYNTHESIS
+  // Each slot's frame number as allocated, against the number that comes back with a
+  // response, and the distance of a response from the allocation that the numbers rely on.
+  logic [RingSlots-1:0][RingNumW-1:0] slot_num_q;
+  logic rd_back;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_num_q <= '0;
+    end else if (line_alloc) begin
+      slot_num_q[alloc_seq[RingNumW-1:0]] <= line_num;
+    end
+  end
+
+  function automatic logic near_alloc(input logic [SeqW-1:0] seq);
+    logic [SeqW-1:0] lead;
+    lead = alloc_seq - seq - 1'b1;
+    return lead < SeqW'(RingSlots);
+  endfunction
+
+  assign rd_back = ret || rd_err;
+
+  `INU_ASSERT(write_response_number,
+              !(wr_rsp_valid_i && (rsp_bad_num != slot_num_q[rsp_bad_seq[RingNumW-1:0]])))
+  `INU_ASSERT(read_response_number, !(rd_back && (rd_err_num != slot_num_q[ret_seq[RingNumW-1:0]])))
+  `INU_ASSERT(write_response_near_alloc, !(wr_rsp_valid_i && !near_alloc(rsp_bad_seq)))
+  `INU_ASSERT(read_response_near_alloc, !(rd_back && !near_alloc(ret_seq)))
+`endif
 
   `INU_ASSERT(sfifo_level_bound, level <= LevelW'(MAX_WIDTH))
   `INU_ASSERT(select_names_reader_frame, cfg_sel_q == reader_ctx)

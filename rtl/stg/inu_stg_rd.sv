@@ -16,24 +16,25 @@ module inu_stg_rd
     input inu_geom_cfg_t            cfg_i,
 
     // reader frame and slot status
-    output logic            next_frame_o,
-    input  logic            ahead_i,         // reader frame is the one after the join's
-    input  logic            join_busy_i,     // join has started its frame
-    input  logic            frame_valid_i,
-    input  logic [CtxW-1:0] frame_ctx_i,
-    input  logic            frame_paired_i,
-    input  logic [SeqW-1:0] frame_first_i,
-    input  logic [RowW-1:0] frame_lines_i,
-    input  logic            frame_closed_i,
-    output logic [SeqW-1:0] look_seq_o,
-    input  logic            look_bad_i,
-    input  logic            look_closed_i,
-    input  logic            look_done_i,
-    output logic            read_start_o,
-    output logic            skip_o,
-    output logic [SeqW-1:0] skip_seq_o,
-    output logic            ret_o,
-    output logic [SeqW-1:0] ret_seq_o,
+    output logic                next_frame_o,
+    input  logic                ahead_i,         // reader frame is the one after the join's
+    input  logic                join_busy_i,     // join has started its frame
+    input  logic                frame_valid_i,
+    input  logic [    CtxW-1:0] frame_ctx_i,
+    input  logic                frame_paired_i,
+    input  logic [    SeqW-1:0] frame_first_i,
+    input  logic [RingNumW-1:0] frame_num_i,     // number of the frame's ring lines
+    input  logic [    RowW-1:0] frame_lines_i,
+    input  logic                frame_closed_i,
+    output logic [    SeqW-1:0] look_seq_o,
+    input  logic                look_bad_i,
+    input  logic                look_closed_i,
+    input  logic                look_done_i,
+    output logic                read_start_o,
+    output logic                skip_o,
+    output logic [    SeqW-1:0] skip_seq_o,
+    output logic                ret_o,
+    output logic [    SeqW-1:0] ret_seq_o,
 
     // end of the join's frame
     input  logic            frame_end_i,
@@ -56,8 +57,9 @@ module inu_stg_rd
     input  logic             lng_pop_i,
 
     // failed read burst
-    output logic            err_o,
-    output logic [CtxW-1:0] err_ctx_o
+    output logic                err_o,
+    output logic [RingNumW-1:0] err_num_o,
+    output logic [    CtxW-1:0] err_ctx_o
 );
 
   `include "inu_assert.svh"
@@ -94,6 +96,7 @@ module inu_stg_rd
   logic [OffW-1:0] slot_off_q;
   logic [SeqW-1:0] seq_q;
   logic [CtxW-1:0] ctx_q;
+  logic [RingNumW-1:0] num_q;
   logic [12:0] line_beats_q;
   logic [12:0] join_beats_q;  // line beats of the join's frame while the reader is ahead
 
@@ -135,9 +138,10 @@ module inu_stg_rd
   logic load_last;
   logic tags_full;
   logic tags_empty;
-  logic [SeqW+CtxW-1:0] tag;
+  logic [SeqW+CtxW+RingNumW-1:0] tag;
   logic [SeqW-1:0] tag_seq;
   logic [CtxW-1:0] tag_ctx;
+  logic [RingNumW-1:0] tag_num;
   logic tag_last;
   logic cut_partial;
   logic [4:0] tags_level_unused;
@@ -250,6 +254,7 @@ module inu_stg_rd
       slot_off_q <= '0;
       seq_q <= '0;
       ctx_q <= '0;
+      num_q <= '0;
       line_beats_q <= '0;
       join_beats_q <= '0;
     end else begin
@@ -273,6 +278,7 @@ module inu_stg_rd
       if (read_start_o) begin
         slot_off_q <= OffW'(look_seq_o[SeqW-2:0]) * OffW'(PITCH);
         seq_q <= look_seq_o;
+        num_q <= frame_num_i;
       end
     end
   end
@@ -297,13 +303,13 @@ module inu_stg_rd
   assign rd_req_o.slack = slack_q;
 
   inu_fifo #(
-      .WIDTH(SeqW + CtxW),
+      .WIDTH(SeqW + CtxW + RingNumW),
       .DEPTH(TagN)
   ) u_tags (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (load),
-      .data_i ({seq_q, ctx_q}),
+      .data_i ({seq_q, ctx_q, num_q}),
       .full_o (tags_full),
       .pop_i  (fill_done),
       .data_o (tag),
@@ -311,7 +317,7 @@ module inu_stg_rd
       .level_o(tags_level_unused)
   );
 
-  assign {tag_seq, tag_ctx} = tag;
+  assign {tag_seq, tag_ctx, tag_num} = tag;
 
   // LAST-BURST FLAGS, beside the tags so that a cut can set one after its push
   localparam int unsigned TagPtrW = $clog2(TagN);
@@ -378,6 +384,7 @@ module inu_stg_rd
   assign ret_seq_o = tag_seq;
   assign err_o = fill_done && fill_err;
   assign err_ctx_o = tag_ctx;
+  assign err_num_o = tag_num;
 
   // FETCH FROM THE READ FIFO
   logic fetch;

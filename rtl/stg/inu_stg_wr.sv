@@ -17,24 +17,26 @@ module inu_stg_wr
     input  logic          lng_abort_i,
 
     // ring and frame queue
-    input  logic            slot_avail_i,      // a free slot for a new line
-    input  logic [SeqW-1:0] alloc_seq_i,       // slot of the next line
-    input  logic            drop_lines_i,      // latest long frame takes no more lines
-    input  logic            kill_open_i,       // latest long frame released
-    input  logic            drop_lines_pre_i,  // the two above before this cycle's frame event
-    input  logic            kill_open_pre_i,
-    output logic            frame_start_o,     // long start of frame presented
-    output logic            frame_ok_o,        // and accepted
-    output logic [CtxW-1:0] frame_ctx_o,
-    output logic            line_alloc_o,      // line accepted, slot alloc_seq_i taken
-    output logic            open_valid_o,      // a line is being received
-    output logic [SeqW-1:0] open_seq_o,
-    output logic            line_bad_o,        // open line lost its tail
-    output logic [SeqW-1:0] line_bad_seq_o,
-    output logic            rsp_bad_o,         // failed write of a slot
-    output logic [SeqW-1:0] rsp_bad_seq_o,
-    output logic [CtxW-1:0] rsp_bad_ctx_o,
-    output logic [SeqW-1:0] done_seq_o,        // slots before this have every write response
+    input  logic                slot_avail_i,      // a free slot for a new line
+    input  logic [    SeqW-1:0] alloc_seq_i,       // slot of the next line
+    input  logic                drop_lines_i,      // latest long frame takes no more lines
+    input  logic                kill_open_i,       // latest long frame released
+    input  logic                drop_lines_pre_i,  // the two above before this cycle's frame event
+    input  logic                kill_open_pre_i,
+    output logic                frame_start_o,     // long start of frame presented
+    output logic                frame_ok_o,        // and accepted
+    output logic [    CtxW-1:0] frame_ctx_o,
+    output logic                line_alloc_o,      // line accepted, slot alloc_seq_i taken
+    input  logic [RingNumW-1:0] line_num_i,        // frame number of a line taken in this cycle
+    output logic                open_valid_o,      // a line is being received
+    output logic [    SeqW-1:0] open_seq_o,
+    output logic                line_bad_o,        // open line lost its tail
+    output logic [    SeqW-1:0] line_bad_seq_o,
+    output logic                rsp_bad_o,         // failed write of a slot
+    output logic [    SeqW-1:0] rsp_bad_seq_o,
+    output logic [    CtxW-1:0] rsp_bad_ctx_o,
+    output logic [RingNumW-1:0] rsp_bad_num_o,
+    output logic [    SeqW-1:0] done_seq_o,        // slots before this have every write response
 
     // memory
     output logic          wr_req_valid_o,
@@ -148,7 +150,7 @@ module inu_stg_wr
   end
 
   // LINE ORDER THROUGH THE PACKER
-  localparam int unsigned LineInfoW = SeqW + CtxW + OffW;
+  localparam int unsigned LineInfoW = SeqW + CtxW + RingNumW + OffW;
   logic [LineInfoW-1:0] line_info_in;
   logic [LineInfoW-1:0] line_info;
   logic line_info_full;
@@ -156,7 +158,7 @@ module inu_stg_wr
   logic [OffW-1:0] alloc_off;
 
   assign alloc_off = OffW'(alloc_seq_i[SeqW-2:0]) * OffW'(PITCH);
-  assign line_info_in = {alloc_seq_i, lng_i.ctx, alloc_off};
+  assign line_info_in = {alloc_seq_i, lng_i.ctx, line_num_i, alloc_off};
 
   // PACKER
   logic word_valid;
@@ -181,6 +183,7 @@ module inu_stg_wr
   logic [SeqW-1:0] word_seq;
   logic [2:0] line_info_level_unused;
   logic [CtxW-1:0] word_ctx;
+  logic [RingNumW-1:0] word_num;
   logic [OffW-1:0] word_off;
 
   inu_fifo #(
@@ -198,13 +201,14 @@ module inu_stg_wr
       .level_o(line_info_level_unused)
   );
 
-  assign {word_seq, word_ctx, word_off} = line_info;
+  assign {word_seq, word_ctx, word_num, word_off} = line_info;
 
   // BURST BUFFER
   typedef struct packed {
     logic [BurstAddrW-1:0] addr;
     logic [SeqW-1:0] seq;
     logic [CtxW-1:0] ctx;
+    logic [RingNumW-1:0] num;
     logic last;
     logic [BytesW-1:0] bytes;
   } burst_tag_t;
@@ -261,6 +265,7 @@ module inu_stg_wr
       tag_q[tail_q].addr <= burst_addr;
       tag_q[tail_q].seq <= word_seq;
       tag_q[tail_q].ctx <= word_ctx;
+      tag_q[tail_q].num <= word_num;
       tag_q[tail_q].last <= word_last;
       tag_q[tail_q].bytes <= word_last ? BytesW'({tail_word_q, 4'd0}) + BytesW'(last_bytes)
                                         : BytesW'(BurstBytes);
@@ -281,12 +286,13 @@ module inu_stg_wr
   );
 
   // WRITE REQUESTS AND RESPONSES
-  localparam int unsigned RspTagW = SeqW + CtxW + 1;
+  localparam int unsigned RspTagW = SeqW + CtxW + RingNumW + 1;
   logic tags_full;
   logic tags_empty;
   logic [RspTagW-1:0] rsp_tag;
   logic [SeqW-1:0] rsp_seq;
   logic [CtxW-1:0] rsp_ctx;
+  logic [RingNumW-1:0] rsp_num;
   logic rsp_last;
   logic req_fire;
   logic [SeqW-1:0] done_seq_q;
@@ -331,7 +337,7 @@ module inu_stg_wr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (req_fire),
-      .data_i ({tag_q[req_q].seq, tag_q[req_q].ctx, tag_q[req_q].last}),
+      .data_i ({tag_q[req_q].seq, tag_q[req_q].ctx, tag_q[req_q].num, tag_q[req_q].last}),
       .full_o (tags_full),
       .pop_i  (wr_rsp_valid_i),
       .data_o (rsp_tag),
@@ -339,10 +345,11 @@ module inu_stg_wr
       .level_o(rsp_tags_level_unused)
   );
 
-  assign {rsp_seq, rsp_ctx, rsp_last} = rsp_tag;
+  assign {rsp_seq, rsp_ctx, rsp_num, rsp_last} = rsp_tag;
   assign rsp_bad_o = wr_rsp_valid_i && wr_rsp_err_i;
   assign rsp_bad_seq_o = rsp_seq;
   assign rsp_bad_ctx_o = rsp_ctx;
+  assign rsp_bad_num_o = rsp_num;
   assign done_seq_o = done_seq_q;
 
   // WORD FETCH FOR POPS
