@@ -97,7 +97,7 @@ Errors. ``inu_rx``, ``inu_stg`` and ``inu_tnr`` each report ``inu_err_evt_t`` ev
 
 An exposure of ``inu_rx`` follows its frame until the exposure's next start of frame, so a line past ``HEIGHT`` can arrive after the frame has left and its context has been granted to a later frame. ``inu_rx`` never charges such a class to that context. It keeps the classes it has delivered for each context's frame, hands them at the grant to the exposure that still follows the old frame (only one can, because the grant comes with a start of frame that moves the other exposure on), and reports each class of the old frame that is new to it, together with any class still waiting for it at the grant, as a count per class (``err_late``, at most three frames a class and cycle). ``inu_csr`` adds these counts to ``ERR_CNT`` and sets the class bits of ``IRQ_STATUS`` without recording them on any context. The classes that ``inu_rx`` raises (``GEOM_L``, ``GEOM_S``, ``OVERFLOW``, ``MISSING``) come from no other unit, so its own record of them is the frame's record.
 
-A ring write response or ring read can also come back after its frame has given up its context (a long frame released without a partner while its last line is being written, or a cut frame whose dropped reads are still out). ``inu_stg`` sees every grant, one cycle late. Each context keeps two marks, the sequence number of the next ring line at its last grant (mark 0) and at the grant before it that ended a frame with ring lines (mark 1). A grant that ends a frame with ring lines moves mark 0 into mark 1, and one that ends a frame without ring lines moves only mark 0. An error on a line of that context below mark 0 belongs to a frame that has given the context up, so it is counted without a context, once for its group (the lines from mark 1 to mark 0, or those below mark 1), and not at all if that group had ``RING_ERR`` recorded by its grant or counted since. An error still waiting for the context at the grant, or leaving for it in the cycle after the grant, is counted the same way, and one that reaches ``inu_csr`` in the grant cycle itself is counted there against the old frame's bits and recorded on neither frame. The count takes the ``RING_ERR`` place in ``err_late``, because ``inu_rx`` never raises that class. A slot with reads in flight is not reused and the writer keeps fewer than 128 lines waiting for write responses, so ring traffic in flight spans fewer than 128 lines, and a mark is compared in half of the 8-bit sequence space and retired once allocation has run 128 lines past it. At a shift the group below the older mark takes the record of the group above it, so a frame whose ring traffic is still in flight when its context is granted away from a second later frame with ring lines shares that frame's record (Known issues).
+A ring write response or ring read can also come back after its frame has given up its context (a long frame released without a partner while its last line is being written, or a cut frame whose dropped reads are still out), and the memory may take any time to answer. ``inu_stg`` sees every grant, one cycle late. Every frame takes a 7-bit number with its first ring line. The ring writer carries the number with the line through its line order, burst tags and response tags, and the ring reader takes the number of its frame with each read into its read tags. Each context keeps the number of the frame that holds it, and one record per number says whether ``RING_ERR`` has been counted or recorded for that frame. An error whose number its context still holds belongs to the frame in the context and goes out as an event for it. Any other error is counted without a context, once for its frame, and not at all if the frame had ``RING_ERR`` recorded by its grant or counted since. A grant sets the record of the frame that gave the context up from what that frame has recorded. An error still waiting for the context at the grant, or leaving for it in the cycle after the grant, is counted the same way, and one that reaches ``inu_csr`` in the grant cycle itself is counted there against the old frame's bits and recorded on neither frame. The count takes the ``RING_ERR`` place in ``err_late``, because ``inu_rx`` never raises that class. The writer allocates a line only within 128 lines of its write-done pointer, and a slot with reads in flight is not reused, so every ring response comes back within 128 lines of the allocation pointer. 128 numbers take at least 128 lines, so a number is taken again only once no response of the frame that had it before can come back. Simulation-only assertions in ``inu_stg`` check both points.
 
 Contexts. ``inu_rx`` asks ``inu_csr`` for a context at each accepted long start of frame and at each short start of frame without a partner. The grant is in the same cycle. A context has two holds, the end of frame at the output and the completion of the frame's reference writes, and is free when both are released. ``inu_rx`` drops a context at once when it releases a long frame without a short partner.
 

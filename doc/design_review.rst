@@ -259,7 +259,7 @@ The bypass after a bad frame holds where the frame before recorded its classes b
    * - W1. A ring error of a frame whose context has been granted again. Default build, 64x8 frames, stagger 4, line pairs of 150 cycles, long starts of frame 1,300 cycles apart, the temporal filter on, write responses 450 cycles after the write. The memory holds the reference write responses (ID 1) from the first reference row of frame f-2 until 200 cycles after the long start of frame of g, so f-2 and f-1 keep their contexts. Frame f sends only its long exposure and is released with ``MISSING`` when its line 6 ends (S + 3 lines unpaired), about 930 cycles after its start of frame. Its context x is free at once, while the burst of line 6 is still to be written (interface note, Requests that meet). The long start of frame of g, at 1,300 cycles, finds x the only free context and takes it. The write of line 6 is answered with ``SLVERR`` at about 1,400 cycles, and ``inu_stg`` reports ``RING_ERR`` for x. The late path is that of ``inu_rx`` alone (architecture note, Errors), so ``inu_csr`` records the class on x. g, a whole frame, leaves with the frame error bit set and ``RING_ERR`` in ``FRAME_STATUS``, and the temporal filter finds it bad, so g+1 bypasses. The interface note (Requests that meet) counts the error for f and records it on no frame, and in the grant cycle itself its row for an error event in the allocation cycle loses it instead. Ring read data of a cut frame that return after the frame has left take the same path.
      - medium
      - Report an error on a ring burst whose context has been granted again through the late count, as ``inu_rx`` does. A bit per outstanding ring burst, set when its context is granted, marks the error as late, and ``inu_stg`` keeps one bit per context so that it counts ``RING_ERR`` once for that frame. The cheaper way is to record no class for such an error and say so in the interface note, as for reference reads after their frame. Either way the row for an error event in the allocation cycle must say which units it still applies to.
-     - Fixed. ``inu_stg`` sees the grants and counts such an error without a context (architecture note, Errors), with two marks a context so that two frames of one context are counted apart. The interface row for an error event in the allocation cycle now names the frame it belongs to. ``ring_werr_after_regrant`` (this case at 82x10 frames) and ``ring_rerr_after_regrant`` (dropped reads of a cut frame) failed before the fix and pass, and ``ring_werr_after_two_regrants`` failed with one mark a context and passes.
+     - Fixed. ``inu_stg`` sees the grants and counts such an error without a context (architecture note, Errors), once for its frame. The interface row for an error event in the allocation cycle now names the frame it belongs to. ``ring_werr_after_regrant`` (this case at 82x10 frames) and ``ring_rerr_after_regrant`` (dropped reads of a cut frame) failed before the fix and pass, and ``ring_werr_after_two_regrants`` failed with one mark a context and passes.
    * - W2. A frame accepted before a disable reaches the filter after the enable. Default build, 64x8 frames, stagger 2, line pairs of 150 cycles, long starts of frame 1,300 cycles apart, the temporal filter on, the spatial filter off. The memory holds the reference write responses (ID 1) from the first reference row of frame a-2. a-1 reads a-2's buffer, so its row 0 read waits, its first beat stays at the head of the filter's input FIFO, and a waits behind it. ``ENABLE`` is cleared after the short start of frame of a and set again after that of a+1, so both starts of frame of a+1 are discarded. The memory then answers the held writes, a-1 passes, and a reaches the filter after the rise, takes the mark and bypasses, though it follows a-1 directly. a+2, the first frame accepted after ``ENABLE`` was set, finds the mark taken and a good frame before it, and is filtered against the reference that a wrote before the disable, with a+1 missing between them. That reference is what the bypass after enable of the requirements keeps out of the filter, and the rule before this change (the first frame to take a context after the rise) bypassed a+2 here. Which frame bypasses also rests on when a frame reaches the filter, which the ports do not show, so for a frame still in the block at the rise the notes give no outcome that can be checked at the ports.
      - medium
      - Let only a frame whose context was granted after the rise take the mark. ``inu_tnr`` already sees every grant. It keeps a bit per context, set at a grant while the mark is armed and cleared at a grant otherwise, and the first frame to reach the filter with its bit set bypasses and disarms the mark. A frame granted before the rise neither takes nor needs the mark, and a long frame released without a partner still leaves it to the next frame. The bypassed frame then follows from the starts of frame and the ``ENABLE`` write alone (interface note, Requests that meet).
@@ -408,7 +408,7 @@ Budgets. The change adds the 133 flip-flops that the architecture note counts (1
 Review of the late ring error count
 -----------------------------------
 
-We reviewed the count of a ring error whose frame has given up its context (architecture note, Errors) twice with the RTL, against the interface note (Requests that meet), first with one mark a context and then with the two marks that replaced it. Each case below was run in the top-level testbench against the model. Both reviews confirmed the grant timing: an error of the old frame is delivered by the grant cycle and counted there against the old bits, or counted late, and none reaches the new frame. The new frame's first long beat leaves ``inu_rx`` from a register, so its first line is allocated no earlier than the cycle after the grant, which the assertion ``grant_before_new_line`` checks.
+We reviewed the count of a ring error whose frame has given up its context (architecture note, Errors) with the RTL, against the interface note (Requests that meet), first with one mark a context, then with two marks a context, and then with the record per numbered frame that replaced the marks. Each case below was run in the top-level testbench against the model. Every review confirmed the grant timing: an error of the old frame is delivered by the grant cycle and counted there against the old bits, or counted late, and none reaches the new frame. The new frame's first long beat leaves ``inu_rx`` from a register, so its first line is allocated no earlier than the cycle after the grant, which the assertion ``grant_before_new_line`` checks.
 
 .. list-table::
    :header-rows: 1
@@ -420,9 +420,9 @@ We reviewed the count of a ring error whose frame has given up its context (arch
      - Covered by
    * - Z1. With one mark and one record a context, every grant replaced the record. Default build, 64x8 frames at stagger 4, the temporal filter on. Frame 1 has no short exposure and fails the ring writes of lines 0 and 6, answered 1,900 cycles late. Frame 2, also without a short exposure, and frame 3 take its context in turn. The error of line 0 is counted late after frame 2's grant, frame 3's grant replaces the record with frame 2's, and the error of line 6 is counted again, so ``ERR_CNT[4]`` reads 2.
      - low
-     - Fixed. Each context keeps two marks, and a grant that ends a frame without ring lines moves only the last one.
+     - Fixed. Each frame with ring lines has a record of its own (Z2).
      - ``ring_werr_after_two_regrants`` (failed with one mark, passes), ``unit/stg/stg_regrant``
    * - Z2. Two marks still share a record three frames back. Frames 2 to 4 have no short exposure and take context 0 in turn, and the failed ring write of frame 2 is answered 4,500 cycles late, after frame 5 took the context. Frames 2 and 3 share a record, so the failed write of frame 3 is not counted. A frame cut short whose dropped read fails 9,000 cycles late, after two long frames without a partner held its context, is counted twice or not at all in the same way.
      - low
-     - None. The response must come back more than two long-frame periods late, and only ``ERR_CNT`` is off by one. An exact count needs a record for every frame with ring traffic in flight (Known issues).
-     - ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under`` (fail, known issues)
+     - Fixed. Every frame takes a number with its first ring line, the number travels with its ring traffic, and one record per number keeps the frame's count (architecture note, Errors).
+     - ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under`` (failed with two marks, pass), ``unit/stg``

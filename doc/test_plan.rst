@@ -71,7 +71,7 @@ Features and cases
      - ``unpaired_cut_long``, ``late_short_lead``, ``early_short_release``, ``early_short_pair``
      -
    * - Error responses on each stream
-     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr``, ``ring_werr_released_regranted`` (reduced from a random campaign, a long frame released without a partner whose failed ring write returns after the next long start of frame took its context), ``ring_werr_unread_after_cut`` (a failed write of a long line that a frame cut short never reads, counted for that frame), ``ring_werr_after_regrant`` (a failed write of the line that releases a long frame without a short partner, answered after the next long frame has taken the freed context) and ``ring_rerr_after_regrant`` (a failed read of a line that a frame cut short fetched and dropped, answered after a later frame has taken that frame's context), in both of which the later frame must leave clean and ``ERR_CNT`` must count the error once, and ``ring_werr_after_two_regrants`` (two failed ring writes of a long frame released without a partner, answered 1,900 cycles late after its context was granted twice, counted once), ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under`` (a ring response more than two frame periods late, fail, known issues) (verification note, Ring errors after a context is granted again)
+     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr``, ``ring_werr_released_regranted`` (reduced from a random campaign, a long frame released without a partner whose failed ring write returns after the next long start of frame took its context), ``ring_werr_unread_after_cut`` (a failed write of a long line that a frame cut short never reads, counted for that frame), ``ring_werr_after_regrant`` (a failed write of the line that releases a long frame without a short partner, answered after the next long frame has taken the freed context) and ``ring_rerr_after_regrant`` (a failed read of a line that a frame cut short fetched and dropped, answered after a later frame has taken that frame's context), in both of which the later frame must leave clean and ``ERR_CNT`` must count the error once, and ``ring_werr_after_two_regrants`` (two failed ring writes of a long frame released without a partner, answered 1,900 cycles late after its context was granted twice, counted once), ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under`` (a ring response more than two frame periods late, after the context went to three later frames, each frame's error counted once) (verification note, Ring errors after a context is granted again)
      - ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``
    * - Two paired short starts of frame in one output stall with the short FIFO at its fill limit, each taking an entry kept for it, then exact frames
      - ``two_sof_in_stall`` in the ``inu_stg`` unit testbench

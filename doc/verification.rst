@@ -84,7 +84,7 @@ A ring error can come back after its frame has given up its context and the cont
 
 Right after frame 3's long start of frame each case reads ``STATUS.CTX_BUSY`` at 7 and ``ERR_CNT[4]`` and ``IRQ_STATUS.RING_ERR`` at 0 (``query``), and the second case also reads the frame count at 2. After frame 3 has left, ``FRAME_STATUS`` must show no class, ``ERR_CNT[4]`` must read 1 with ``RING_ERR`` set in ``IRQ_STATUS``, and frame 4 must be filtered against frame 3. In ``make test`` frame 3's long start of frame was taken in cycle 7,245 and the write error response arrived in cycle 7,520 in the first case, and 5,400 and 7,331 for the read error in the second. On the block as it was before such an error was counted without a context, both cases failed at frame 3's end-of-frame beat, which carried the frame error bit. With that bit excused, ``FRAME_STATUS`` read 0x10 after frame 3, and with that read left out as well, frame 4 bypassed the temporal filter.
 
-Four more cases give one context to several frames while a ring response is outstanding, and read every counter from the model at the end (``counters``). In ``ring_werr_after_two_regrants`` a 64 x 8 frame without a short exposure fails two ring writes, answered 1,900 cycles late, while two later frames take its context in turn, and ``ERR_CNT[4]`` must read 1. ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under`` answer a failed ring write or a dropped ring read 4,500 or 9,000 cycles late, after the context has been granted away from two later frames with ring lines. They fail on the count and are listed in the known issues.
+Four more cases give one context to several frames while a ring response is outstanding, and read every counter from the model at the end (``counters``). In ``ring_werr_after_two_regrants`` a 64 x 8 frame without a short exposure fails two ring writes, answered 1,900 cycles late, while two later frames take its context in turn, and ``ERR_CNT[4]`` must read 1. ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under`` answer a failed ring write or a dropped ring read 4,500 or 9,000 cycles late, after the context has been granted away from two later frames with ring lines, and ``ERR_CNT[4]`` must read 2, 1 and 2.
 
 DRAM layout file
 ----------------
