@@ -482,7 +482,14 @@ module inu_stg
     if (rd_late) begin
       counted_d[rd_err_num] = 1'b1;
     end
+    // A frame that still holds its context when its number is taken again can no longer be
+    // answered, and its grant must not write the record of the new frame.
     if (line_alloc && line_new) begin
+      for (int i = 0; i < CtxN; i++) begin
+        if (own_q[i] == line_num) begin
+          own_valid_d[i] = 1'b0;
+        end
+      end
       num_d = line_num;
       own_d[lng_i.ctx] = line_num;
       own_valid_d[lng_i.ctx] = 1'b1;
