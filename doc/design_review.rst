@@ -1,7 +1,7 @@
 Design review
 =============
 
-The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out. A sixth review took the frame end of a short last line, the count of a class whose frame's context has been granted again and the temporal filter's bypass decisions, and found two faults and four gaps in the notes, all still open. A seventh review took the partitions of ``inu_csr`` and the store of ``MAX_WIDTH`` for a ``WIDTH`` above it, with the RTL and a formal comparison of the unit before and after the split. It found no fault in the RTL and one gap in the notes, still open. An eighth review took the temporal filter's reads ahead of the next frame, with the RTL. It found one fault in the interface note, the bound on what a frame reads before it drops its reads ahead, and showed the cause of a fault older than the change, the record of an ``ENABLE`` rise that a later grant clears. Both are now fixed. Both are still open.
+The first architecture was reviewed before design work against the requirements alone. Every fault was shown with a concrete case worked through it. A second review of that architecture added five cases. A third review took the change of the ring queue to release marks in the slot table, against the requirements and the architecture alone, and found one gap in the notes, now closed, and no fault in the design. A fourth review took the settings distribution. Every fault it found is fixed in the architecture and interface notes and covered by the case in the last column, except where that column says otherwise. Every fault of the first three reviews is fixed in the specification, and the last column names the test case (``dv/tests/cases``), unit test (``dv/unit``) or assertion that covers it. A case that is not yet covered says so. A fifth review took three later changes: the frame end that a discarded short start of frame sends, one settings select for the ring reader and the join of ``inu_stg``, and the partitions of ``inu_snr`` and ``inu_tnr``. It found three faults, one of them older than the change it was found in. The RTL had the first two, which are now fixed, and never had the third, which the architecture note now rules out. A sixth review took the frame end of a short last line, the count of a class whose frame's context has been granted again and the temporal filter's bypass decisions, and found two faults and four gaps in the notes. All but W5 are now fixed or closed. A seventh review took the partitions of ``inu_csr`` and the store of ``MAX_WIDTH`` for a ``WIDTH`` above it, with the RTL and a formal comparison of the unit before and after the split. It found no fault in the RTL and one gap in the notes, still open. An eighth review took the temporal filter's reads ahead of the next frame, with the RTL. It found one fault in the interface note, the bound on what a frame reads before it drops its reads ahead, and showed the cause of a fault older than the change, the record of an ``ENABLE`` rise that a later grant clears. Both are now fixed. A ninth review took the count of a ring error whose frame has given up its context, three times as the design of that count changed, and found three faults, all fixed.
 
 First review
 ------------
@@ -426,3 +426,7 @@ We reviewed the count of a ring error whose frame has given up its context (arch
      - low
      - Fixed. Every frame takes a number with its first ring line, the number travels with its ring traffic, and one record per number keeps the frame's count (architecture note, Errors).
      - ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under``, ``ring_werr_late_two_frames`` (failed with two marks, pass), ``unit/stg``
+   * - Z3. A record written for a number that a later frame has taken. Frame 0 records ``RING_ERR`` and keeps context 0 while its reference write responses are held, and 128 long frames without a short exposure take context 1 in turn, so frame 128 takes frame 0's number again. A failed ring write of frame 128 is answered about 3,000 cycles late. The grant of context 1 to frame 129 writes frame 128's record, and the grant of context 0 to frame 130 then overwrites it with frame 0's, so frame 128's error is not counted. With frame 0 clean and two failed writes of frame 128 answered on either side of frame 130's grant, the second is counted again.
+     - low
+     - Fixed. A number taken again is cleared from any context that still holds it, so the older frame's grant writes no record. By the 128-line bound no response of that frame can still come back.
+     - ``ring_werr_number_reused``, ``ring_werr_number_reused_twice`` (failed before the fix, pass)
