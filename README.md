@@ -140,7 +140,7 @@ Every row that met has every net routed and no DRC violation. The runs ran two t
 
 ## Release
 
-Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, every unit and partition meets every layout criterion. The frames of every case at the shortest legal period keep up except two, which the interface note allows and the block cannot follow (Known issues): `min_period_64x15_s12_l86` and its `_snr` copy need 73.7% of the memory's peak against the 75% of the memory model and pass at 100%. Runs outside the suite found two more such timings with the memory at 75%, frames of 172 x 16 and 176 x 13 (Known issues). Frames with the temporal filter on and a positive `DY` have a period bound of their own in the interface note (Configuration and shadowing), which `tnr_offset_bottom_min_period` and the three `min_period_dy_` cases meet. A ring error that returns after its frame's context has gone to a later frame is counted for its own frame and recorded on no frame. Only `ERR_CNT` can be off by one, when the response comes back more than two frame periods late (Known issues). A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states.
+Release 1.0 is not declared. A release must meet every layout criterion on every unit or partition with the present constraints, keep up with every input that the interface note allows, and have no known hang, on the final RTL. With the present constraints and on the present RTL, every unit and partition meets every layout criterion. The frames of every case at the shortest legal period keep up except two, which the interface note allows and the block cannot follow (Known issues): `min_period_64x15_s12_l86` and its `_snr` copy need 73.7% of the memory's peak against the 75% of the memory model and pass at 100%. Runs outside the suite found two more such timings with the memory at 75%, frames of 172 x 16 and 176 x 13 (Known issues). Frames with the temporal filter on and a positive `DY` have a period bound of their own in the interface note (Configuration and shadowing), which `tnr_offset_bottom_min_period` and the three `min_period_dy_` cases meet. A ring error that returns after its frame's context has gone to later frames is counted once for its own frame, however late it comes back, and recorded on no frame. A frame cut in the middle, or whose line `HEIGHT` - 1 lost its first beat to an overflow, ends at the next start of frame of its exposure, as the interface note states.
 
 Every other feature of the requirements is built and tested (the traceability note lists the checks and the gaps), `make synth` meets the clock and the storage target on the present RTL, and `make gls` passes on its netlist. The burst alignment engine and the local tone mapper that the camera team needs next are separate blocks and not part of this repository.
 
