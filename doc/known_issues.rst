@@ -36,7 +36,7 @@ The block goes into a SoC where SRAM is the largest cost, so these units are lis
 Weaknesses
 ----------
 
-- ``inu_stg`` keeps two marks a context for ring errors that return after their frame's context has been granted again (architecture note, Errors). A frame whose ring response comes back after its context has been granted away from two later frames with ring lines shares the record of the later of those two frames. Its late error is then counted again if only it had recorded ``RING_ERR`` (``ring_rerr_after_three_regrants``, 2 for 1), and not counted if the later frame had recorded it or came second (``ring_werr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under``, 1 for 2). Ring responses of one ID return in order, so the frames in between must read nothing from the ring (long frames released without a partner), and the response must come back more than two long-frame periods late, at least 2,600 cycles or 5.8 µs against the 1 µs of memory latency that the block is built for. The frame error bits, ``FRAME_STATUS`` and the bypass of the temporal filter are right in these cases, and only ``ERR_CNT`` is off by one. An exact count would need a record for every frame with ring traffic in flight.
+- ``inu_stg`` keeps two marks a context for ring errors that return after their frame's context has been granted again (architecture note, Errors). A frame whose ring response comes back after its context has been granted away from two later frames with ring lines shares the record of the later of those two frames. Its late error is then counted again if only it had recorded ``RING_ERR`` (``ring_rerr_after_three_regrants``, 2 for 1), and not counted if the later frame had recorded it or came second (``ring_werr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under``, 1 for 2). Ring responses of one ID return in order, so the frames in between must read nothing from the ring (long frames released without a partner), and the response must come back more than two long-frame periods late, at least 2,600 cycles or 5.8 µs against the 1 µs of memory latency that the block is built for. The frame error bits, ``FRAME_STATUS`` and the bypass of the temporal filter are right in these cases, and only ``ERR_CNT`` is off by one. An exact count would need a record for every frame with ring traffic in flight. ``unit/stg/stg_many_grants`` runs the same with 3 to 8 later frames and fails in its first run, where the late write error of the second frame on the context is not counted after the late read error of the first (1 for 2).
 - A reference write error that reaches the reading frame after its end of frame leaves open whether the frame after it bypasses, and the notes do not say so (design review, W5, open).
 - The temporal filter marks a failed reference read per 16-byte data beat, while the ring reader marks the whole burst. A memory that fails only some beats of a burst leaves fewer reference beats unfiltered than the interface note (Errors) implies. The testbench memory always fails whole bursts.
 - No case reaches the drop of reads ahead when the frame before ends with fewer lines than ``HEIGHT`` (``ahead_lost_o`` of ``inu_tnr_rd``). Such a frame is cut or has overflowed, and its class reaches the context bits within the 15 cycles that the frame control waits after the next frame's short start of frame or the end of a long frame, so the next frame does not read ahead. The 15 cycles are a margin chosen by hand, not a bound taken from the RTL of ``inu_rx`` and ``inu_csr``. Only ``tnr_ref.m`` of ``make model`` checks the drop.

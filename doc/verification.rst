@@ -86,6 +86,12 @@ Right after frame 3's long start of frame each case reads ``STATUS.CTX_BUSY`` at
 
 Four more cases give one context to several frames while a ring response is outstanding, and read every counter from the model at the end (``counters``). In ``ring_werr_after_two_regrants`` a 64 x 8 frame without a short exposure fails two ring writes, answered 1,900 cycles late, while two later frames take its context in turn, and ``ERR_CNT[4]`` must read 1. ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under`` answer a failed ring write or a dropped ring read 4,500 or 9,000 cycles late, after the context has been granted away from two later frames with ring lines. They fail on the count and are listed in the known issues.
 
+``unit/stg/stg_many_grants`` runs the same situation in the ``inu_stg`` unit testbench with many more grants. The testbench grants the contexts as ``inu_csr`` does and takes the frame of every ring line from the line's first beat, so it expects a frame's late errors to count once, unless ``err_o`` named that frame before, whatever the RTL keeps. A miscount fails with the frame, its context and the counts expected and seen. The runs are these:
+
+- 48 runs. Frame 0 is cut by a frame end while the reads of two of its dropped lines are in flight, and the memory holds back the failed first of them. Frame 1, a long frame released without a partner, fails its write and the memory holds its response. Context 0 then goes to 3 to 8 later one-line long frames released without a partner, with a one-line frame without a long exposure after each. The read returns 40 cycles before or after the write response. Variants fail the second read as well, fail a write of frame 0 while it holds its context, or fail the writes of two later frames, which return behind the held response.
+- 18 runs in which the write of the frame that held context 0 before the last grant fails and returns from five cycles before to three cycles after that grant, at 3 and 8 later frames. It must be named on ``err_o`` or counted late, once, and both happen.
+- One run in which the held read keeps the ring full. Long frames of 12 lines without a partner fill all 128 slots behind it, and the failed write response of the ninth waits from before the ring is full. The testbench keeps long frames at their start of frame while the ring is full, so no line is refused, and six frames without a long exposure pass meanwhile. Then the responses return, failing on four frames, and the read after them.
+
 DRAM layout file
 ----------------
 

@@ -6,7 +6,7 @@ module tb_inu_stg;
   parameter int unsigned IN_BITS = 12;
   parameter int unsigned MAX_STAGGER = 64;
   parameter int unsigned SMALL = 0;  // 1: the short test of the other builds
-  parameter int unsigned REGRANT = 0;  // 1: only the ring errors that outlive two grants
+  parameter int unsigned REGRANT = 0;  // 1: errors that outlive two grants, 2: many grants
 
   localparam int unsigned BeatW = 2 * IN_BITS;
   localparam int unsigned Pitch = (MAX_WIDTH * IN_BITS + 2047) / 2048;
@@ -136,6 +136,10 @@ module tb_inu_stg;
   int wait_n;
   int wait_gap;  // and for this many cycles after that
   longint wait_until;
+  bit ring_cap_on;  // a long frame starts only if its lines fit the ring behind a held read
+  int ring_cap_u;  // first line that the held read keeps in the ring
+  int ring_cap_n;
+  int ring_lines;  // long lines started since that line
   int errors = 0;
   string first_error = "";
   longint unsigned cycle = 0;
@@ -145,7 +149,7 @@ module tb_inu_stg;
     if (errors == 1) first_error = msg;
     $display("ERROR at cycle %0d: %s", cycle, msg);
     if (errors > 20) begin
-      $display("TEST FAILED: too many errors");
+      $display("TEST FAILED: too many errors, first: %s", first_error);
       $fatal(1);
     end
   endtask
@@ -174,6 +178,7 @@ module tb_inu_stg;
   bit u_end[MaxU];  // a discarded short start of frame follows the short frame
   int u_ctx[MaxU];  // frame context, granted by the bench in allocator runs
   bit u_granted[MaxU];
+  int u_ctx_want[MaxU];  // the grant waits until this context is the lowest free one, -1 for none
   bit force_werr[MaxU][MaxH];  // every write burst of the line fails
   bit force_rerr[MaxU][MaxH];  // every read burst of the line fails
   int u_cut_beats_l[MaxU][MaxH];  // beats of a long line cut short, 0 for a whole line
@@ -211,6 +216,7 @@ module tb_inu_stg;
       l_paired[u] = 0;
       u_ctx[u] = u % 3;
       u_granted[u] = 0;
+      u_ctx_want[u] = -1;
       for (int n = 0; n < MaxH; n++) begin
         force_werr[u][n] = 0;
         force_rerr[u][n] = 0;
@@ -597,10 +603,12 @@ module tb_inu_stg;
     if (ln == 0) begin
       // the previous unit's short frame has started and its context is free
       if (lu > 0 && u_short[lu-1] && s_started[lu-1] == 0) return 0;
+      if (ring_cap_on && ring_lines + u_lines_l[lu] > int'(RingSlots)) return 0;
       if (!alloc_on) begin
         if (lu >= 3 && !u_out_done[lu-3]) return 0;
       end else if (!u_granted[lu]) begin
         if (lowest_free() < 0) return 0;
+        if (u_ctx_want[lu] >= 0 && lowest_free() != u_ctx_want[lu]) return 0;
         if (lu == sof_gate_u && longint'(cycle) < sof_gate_until) return 0;
         if (last_long_grant >= 0 && longint'(cycle) - last_long_grant < longint'(min_sof_gap)) begin
           return 0;
@@ -622,8 +630,9 @@ module tb_inu_stg;
     if (sn == 0) begin
       if (!alloc_on) begin
         if (su >= 3 && !u_out_done[su-3]) return 0;
-      end else if (!u_long[su] && !u_granted[su] && lowest_free() < 0) begin
-        return 0;
+      end else if (!u_long[su] && !u_granted[su]) begin
+        if (lowest_free() < 0) return 0;
+        if (u_ctx_want[su] >= 0 && lowest_free() != u_ctx_want[su]) return 0;
       end
       if (u_drain[su] && sfifo_level > 16) return 0;
       if (!u_long[su]) begin
@@ -774,6 +783,9 @@ module tb_inu_stg;
         end
         l_muted = 0;
         l_started[lu]++;
+        if (ring_cap_u >= 0 && (lu > ring_cap_u || (lu == ring_cap_u && ln >= ring_cap_n))) begin
+          ring_lines++;
+        end
       end
       b = '0;
       b.pix[0] = RawW'(l_data[lu][ln][lc][IN_BITS-1:0]);
@@ -1046,6 +1058,12 @@ module tb_inu_stg;
   int sb_counts;
   int sb_quiet;  // errors of units already counted, which count nothing more
   int sb_freed;  // err_o events of units that had freed their context
+  int sb_got[MaxU];  // late counts settled on each unit
+  int sb_total;  // late counts seen on err_late_o
+  int sb_quiet_u;  // unit of the last error that counts nothing more, -1 for none
+  longint sb_quiet_t;
+  int plan_late[MaxU];  // late counts a run expects of each unit, -1 where either outcome is right
+  bit plan_on;
 
   task automatic sb_clear();
     for (int c = 0; c < CtxN; c++) sb_owner[c] = -1;
@@ -1056,12 +1074,18 @@ module tb_inu_stg;
       sb_lost[u] = 0;
       sb_sent[u] = 0;
       sb_late[u] = 0;
+      sb_got[u] = 0;
+      plan_late[u] = 0;
     end
     sb_raised = 0;
     sb_events = 0;
     sb_counts = 0;
-    sb_quiet  = 0;
-    sb_freed  = 0;
+    sb_quiet = 0;
+    sb_freed = 0;
+    sb_total = 0;
+    sb_quiet_u = -1;
+    sb_quiet_t = -1;
+    plan_on = 0;
   endtask
 
   task automatic sb_settle(input int u);
@@ -1075,6 +1099,8 @@ module tb_inu_stg;
     if (ob_count[u] == 0) return;
     if (sb_sent[u] || sb_late[u]) begin
       sb_quiet += ob_count[u];
+      sb_quiet_u = u;
+      sb_quiet_t = t;
       sb_settle(u);
     end else if (ob_late_from[u] < 0) begin
       ob_late_from[u] = t;
@@ -1116,15 +1142,34 @@ module tb_inu_stg;
       if (ring_late != '0) begin
         int left;
         left = int'(ring_late);
+        sb_total += left;
         for (int u = 0; u < MaxU && left > 0; u++) begin
           if (ob_count[u] != 0 && ob_late_from[u] >= 0 && ob_late_from[u] < t) begin
             sb_settle(u);
             sb_late[u] = 1;
+            sb_got[u]++;
             sb_counts++;
             left--;
           end
         end
-        if (left != 0) begin
+
+        // A count that no unit owes is charged to the unit whose error counted nothing last.
+        if (left != 0 && sb_quiet_u >= 0 && t - sb_quiet_t <= longint'(LateWait)) begin
+          int q;
+          string why;
+          q   = sb_quiet_u;
+          why = sb_sent[q] ? "err_o named it before" : "it was counted late before";
+          sb_got[q] += left;
+          fail($sformatf(
+               "unit %0d (context %0d) counted late again at its error of cycle %0d, although %s: %0d late counts, expected %0d",
+               q,
+               u_ctx[q],
+               sb_quiet_t,
+               why,
+               sb_got[q],
+               sb_late[q] ? 1 : 0
+               ));
+        end else if (left != 0) begin
           fail($sformatf("late count of %0d, %0d above the units that owe one", ring_late, left));
         end
       end
@@ -1148,10 +1193,22 @@ module tb_inu_stg;
         if (ob_count[u] != 0) begin
           longint since;
           since = (ob_late_from[u] >= 0) ? ob_late_from[u] : ob_first[u];
-          if (t - since > longint'(LateWait)) begin
+          if (t - since > longint'(LateWait) && ob_late_from[u] >= 0) begin
             fail($sformatf(
-                 "ring error of unit %0d (cycle %0d) neither on err_o nor counted late",
+                 "ring error of unit %0d (context %0d, cycle %0d) not counted late within %0d cycles of the grant or error: %0d late counts, expected %0d",
                  u,
+                 u_ctx[u],
+                 ob_first[u],
+                 LateWait,
+                 sb_got[u],
+                 sb_got[u] + 1
+                 ));
+            sb_settle(u);
+          end else if (t - since > longint'(LateWait)) begin
+            fail($sformatf(
+                 "ring error of unit %0d (context %0d, cycle %0d) neither on err_o nor counted late",
+                 u,
+                 u_ctx[u],
                  ob_first[u]
                  ));
             sb_settle(u);
@@ -1226,6 +1283,9 @@ module tb_inu_stg;
     hold_until = -1;
     wait_u = -1;
     wait_until = -1;
+    ring_cap_on = 0;
+    ring_cap_u = -1;
+    ring_lines = 0;
   endtask
 
   task automatic wait_ring_empty(input string name);
@@ -1276,6 +1336,26 @@ module tb_inu_stg;
     repeat (LateWait + 2) @(posedge clk_i);
     for (int u = 0; u < MaxU; u++) begin
       if (ob_count[u] != 0) fail($sformatf("%s: unit %0d still owes a ring error", name, u));
+    end
+    if (plan_on) begin
+      int expected;
+      expected = 0;
+      for (int u = 0; u < n_units; u++) begin
+        if (plan_late[u] >= 0 && sb_got[u] != plan_late[u]) begin
+          fail($sformatf(
+               "%s: unit %0d (context %0d) counted late %0d times, expected %0d",
+               name,
+               u,
+               u_ctx[u],
+               sb_got[u],
+               plan_late[u]
+               ));
+        end
+        expected += (plan_late[u] >= 0) ? plan_late[u] : sb_got[u];
+      end
+      if (sb_total != expected) begin
+        fail($sformatf("%s: %0d late counts in all, expected %0d", name, sb_total, expected));
+      end
     end
     $display(
         "%s: %0d ring errors, %0d err_o events (%0d after the context was freed), %0d units counted late, %0d errors of units already counted",
@@ -1455,6 +1535,281 @@ module tb_inu_stg;
     alloc_end("ring_late_random");
   endtask
 
+  // MANY GRANTS OF ONE CONTEXT
+  // Unit 0 (context 0) is cut by a frame end after four short lines, while the reads of its long
+  // lines 4 and 5 are in flight, and the data of line 4 wait in the memory. Unit 1, a one-line
+  // long frame without a partner, then takes context 0, and the response of its write waits too.
+  // The next later units take context 0 in turn with one ring line each, and a one-line frame
+  // without a long exposure passes after each. Both held answers then return, the read first
+  // unless write_first is set. In every kind the read of unit 0 line 4 and the write of unit 1
+  // fail. Kind 1 also fails the read of line 5, so unit 0 fails twice. In kind 2 unit 0 also
+  // fails its write of line 1 while it holds the context, so err_o names it and its late error
+  // counts nothing. Kind 3 also fails the writes of the second and the last later units. Two
+  // paired frames close the run.
+  task automatic many_grants_run(input int later, input int kind, input bit write_first);
+    string name;
+    int first_later;
+    int last_later;
+    int on_zero;
+    name = $sformatf("ring_many_grants_%0d_%0d_%0d", kind, later, write_first);
+    alloc_begin(0);
+    plan_on = 1;
+    add_unit(1, 1, 5, 16, 12);
+    u_lines_s[0] = 4;
+    u_end[0] = 1;
+    force_rerr[0][4] = 1;
+    if (kind == 1) force_rerr[0][5] = 1;
+    if (kind == 2) force_werr[0][1] = 1;
+    plan_late[0] = (kind == 2) ? 0 : 1;
+    add_unit(1, 0, 0, 16, 4);
+    u_lines_l[1] = 1;
+    u_ctx_want[1] = 0;
+    force_werr[1][0] = 1;
+    plan_late[1] = 1;
+    first_later = n_units;
+    for (int i = 0; i < later; i++) begin
+      int u;
+      u = n_units;
+      add_unit(1, 0, 0, 16, 4);
+      u_lines_l[u]  = 1;
+      u_ctx_want[u] = 0;
+      if (kind == 3 && (i == 1 || i == later - 1)) begin
+        force_werr[u][0] = 1;
+        plan_late[u] = 1;
+      end
+      last_later = u;
+      add_unit(0, 1, 0, 16, 1);
+    end
+    add_unit(1, 1, 1, 16, 6);
+    add_unit(1, 1, 0, 16, 6);
+    rdat_hold_u  = 0;
+    rdat_hold_n  = 4;
+    rdat_release = Never;
+    wrsp_hold_u  = 1;
+    wrsp_hold_n  = 0;
+    wrsp_release = Never;
+    fork
+      run_units(name);
+      begin
+        while (!(u_granted[last_later] && lu > last_later)) @(posedge clk_i);
+        repeat (40) @(posedge clk_i);
+        if (!(rq.size() != 0 && rq[0].own_u == 0 && rq[0].own_n == 4)) begin
+          fail($sformatf("%s: the read of unit 0 line 4 is not held", name));
+        end
+        if (!(wrsp_q.size() != 0 && wrsp_q[0].own_u == 1)) begin
+          fail($sformatf("%s: the write response of unit 1 is not held", name));
+        end
+        on_zero = 0;
+        for (int u = first_later; u <= last_later; u++) if (u_long[u] && u_ctx[u] == 0) on_zero++;
+        if (on_zero != later || u_ctx[1] != 0) begin
+          fail($sformatf(
+               "%s: context 0 went to %0d later long frames, not %0d", name, on_zero, later));
+        end
+        if (write_first) wrsp_release = longint'(cycle);
+        else rdat_release = longint'(cycle);
+        repeat (40) @(posedge clk_i);
+        if (write_first) rdat_release = longint'(cycle);
+        else wrsp_release = longint'(cycle);
+      end
+    join
+    alloc_end(name);
+  endtask
+
+  // As kind 0 of many_grants_run, but the unit that holds context 0 before the last later unit
+  // fails its write too. Its response waits behind that of unit 1, and the two are released so
+  // that it arrives from five cycles before to three cycles after the grant of context 0 to the
+  // last later unit. It must then be named on err_o or counted late, once. The read returns 60
+  // cycles after the grant.
+  task automatic many_grants_edge_run(input int later, input int offset);
+    string  name;
+    longint at;
+    int     previous;
+    int     last;
+    name = $sformatf("ring_many_grants_edge_%0d_%0d", later, offset);
+    alloc_begin(0);
+    plan_on = 1;
+    add_unit(1, 1, 5, 16, 12);
+    u_lines_s[0] = 4;
+    u_end[0] = 1;
+    force_rerr[0][4] = 1;
+    plan_late[0] = 1;
+    add_unit(1, 0, 0, 16, 4);
+    u_lines_l[1] = 1;
+    u_ctx_want[1] = 0;
+    force_werr[1][0] = 1;
+    plan_late[1] = 1;
+    for (int i = 0; i < later; i++) begin
+      int u;
+      u = n_units;
+      add_unit(1, 0, 0, 16, 4);
+      u_lines_l[u]  = 1;
+      u_ctx_want[u] = 0;
+      if (i == later - 2) begin
+        previous = u;
+        force_werr[u][0] = 1;
+        plan_late[u] = -1;
+      end
+      if (i != later - 2) add_unit(0, 1, 0, 16, 1);
+      last = u;
+    end
+    add_unit(1, 1, 1, 16, 6);
+    add_unit(1, 1, 0, 16, 6);
+    rdat_hold_u = 0;
+    rdat_hold_n = 4;
+    rdat_release = Never;
+    wrsp_hold_u = 1;
+    wrsp_hold_n = 0;
+    wrsp_release = Never;
+    sof_gate_u = last;
+    sof_gate_until = Never;
+    fork
+      run_units(name);
+      begin
+        int waited;
+        waited = 0;
+        while (!(wrsp_held && wrsp_q.size() == later && wrsp_q[later-1].due <= longint'(cycle) &&
+                 lowest_free() == 0 && lu == last && ln == 0 && lc == 0) && waited < 5000) begin
+          @(posedge clk_i);
+          waited++;
+        end
+        if (waited == 5000) begin
+          fail($sformatf("%s: the held responses never met a free context 0", name));
+        end
+        at = longint'(cycle) + 24;
+        sof_gate_until = at;
+
+        // the responses leave one a cycle, and that of the unit before is the later-th
+        wrsp_release = at + longint'(offset - later);
+        rdat_release = at + 60;
+      end
+    join
+    if (u_ctx[last] != 0 || grant_at[last] != at) begin
+      fail($sformatf(
+           "%s: unit %0d took context %0d at %0d, not 0 at %0d",
+           name,
+           last,
+           u_ctx[last],
+           grant_at[last],
+           at
+           ));
+    end
+    if (!sb_sent[previous] && !sb_late[previous]) begin
+      fail($sformatf("%s: unit %0d neither named on err_o nor counted late", name, previous));
+    end
+    if (sb_late[previous]) begin
+      old_late_runs++;
+      $display("%s: unit %0d counted late", name, previous);
+    end else begin
+      old_sent_runs++;
+      $display("%s: unit %0d named on err_o", name, previous);
+    end
+    alloc_end(name);
+  endtask
+
+  // Unit 0 is cut as in many_grants_run, and the failed read of its line 4 waits in the memory
+  // while one-line frames without a long exposure and long frames of 12 lines without a partner
+  // fill the ring to its 128 lines behind it. The write response of the last line of the
+  // ninth long frame fails and waits from before the ring is full until after it, so the last
+  // long frame's lines wait for their responses too. Long frames wait at their start of frame
+  // while the ring is full, and more frames without a long exposure pass. Then the write
+  // responses return, failing for the held line, for two lines of the last long frame and, near
+  // a grant, for the last line of the eighth, and the read after them.
+  task automatic ring_full_stall_run();
+    string name;
+    int    full_at;
+    int    ninth;
+    int    tenth;
+    int    eighth;
+    name = "ring_many_grants_full";
+    alloc_begin(0);
+    plan_on = 1;
+    add_unit(1, 1, 5, 16, 12);
+    u_lines_s[0] = 4;
+    u_end[0] = 1;
+    force_rerr[0][4] = 1;
+    force_rerr[0][5] = 1;
+    plan_late[0] = 1;
+    for (int i = 0; i < 10; i++) begin
+      int u;
+      u = n_units;
+      add_unit(1, 0, 0, 32, 40);
+      u_lines_l[u]  = 12;
+      u_ctx_want[u] = 0;
+      if (i == 4) force_werr[u][0] = 1;
+      if (i == 7) begin
+        eighth = u;
+        force_werr[u][11] = 1;
+        plan_late[u] = -1;
+      end
+      if (i == 8) begin
+        ninth = u;
+        force_werr[u][11] = 1;
+        plan_late[u] = 1;
+      end
+      if (i == 9) begin
+        tenth = u;
+        force_werr[u][3] = 1;
+        force_werr[u][7] = 1;
+        plan_late[u] = 1;
+      end
+      if (i % 2 == 1) add_unit(0, 1, 0, 16, 1);
+    end
+    for (int i = 0; i < 6; i++) add_unit(0, 1, 0, 16, 1);
+    add_unit(1, 0, 0, 32, 40);
+    u_lines_l[n_units-1] = 12;
+    add_unit(1, 1, 1, 16, 6);
+    add_unit(1, 1, 0, 16, 6);
+    rdat_hold_u = 0;
+    rdat_hold_n = 4;
+    rdat_release = Never;
+    wrsp_hold_u = ninth;
+    wrsp_hold_n = 11;
+    wrsp_release = Never;
+    ring_cap_on = 1;
+    ring_cap_u = 0;
+    ring_cap_n = 4;
+    ring_full_seen = 0;
+    fork
+      run_units(name);
+      begin
+        while (!(ring_full_seen && cu > tenth + 7)) @(posedge clk_i);
+        full_at = int'(cycle);
+        repeat (40) @(posedge clk_i);
+        if (!(rq.size() != 0 && rq[0].own_u == 0 && rq[0].own_n == 4)) begin
+          fail($sformatf("%s: the read of unit 0 line 4 is not held", name));
+        end
+        if (!(wrsp_q.size() != 0 && wrsp_q[0].own_u == ninth)) begin
+          fail($sformatf("%s: the write response of unit %0d is not held", name, ninth));
+        end
+        if (lu != tenth + 8 || ln != 0 || ring_lines != int'(RingSlots)) begin
+          fail($sformatf(
+               "%s: %0d lines in the ring and long unit %0d line %0d waiting, not %0d and %0d",
+               name,
+               ring_lines,
+               lu,
+               ln,
+               RingSlots,
+               tenth + 8
+               ));
+        end
+        wrsp_release = longint'(cycle);
+        repeat (60) @(posedge clk_i);
+        rdat_release = longint'(cycle);
+        repeat (400) @(posedge clk_i);
+        ring_cap_on = 0;
+      end
+    join
+    if (!ring_full_seen) fail($sformatf("%s: the ring never held 128 lines", name));
+    begin
+      string outcome;
+      if (sb_late[eighth]) outcome = "counted late";
+      else if (sb_sent[eighth]) outcome = "named on err_o";
+      else outcome = "not seen";
+      $display("%s: ring full from cycle %0d, unit %0d %s", name, full_at, eighth, outcome);
+    end
+    alloc_end(name);
+  endtask
+
   task automatic end_test();
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors, first: %s", errors, first_error);
@@ -1509,9 +1864,30 @@ module tb_inu_stg;
     @(posedge clk_i);
 
     // Ring errors that outlive two grants of their context run in a bench of their own.
-    if (REGRANT != 0) begin
+    if (REGRANT == 1) begin
       late_twice_run(0);
       late_twice_run(1);
+      end_test();
+      forever @(posedge clk_i);
+    end
+
+    if (REGRANT == 2) begin
+      for (int later = 3; later <= 8; later++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          many_grants_run(later, kind, 0);
+          many_grants_run(later, kind, 1);
+        end
+      end
+      for (int offset = -5; offset <= 3; offset++) begin
+        many_grants_edge_run(3, offset);
+        many_grants_edge_run(8, offset);
+      end
+      ring_full_stall_run();
+      $display("ring_many_grants: %0d edge runs with the frame before on err_o, %0d counted late",
+               old_sent_runs, old_late_runs);
+      if (old_sent_runs == 0 || old_late_runs == 0) begin
+        fail("ring_many_grants_edge: the error at the grant fell on one side only");
+      end
       end_test();
       forever @(posedge clk_i);
     end
