@@ -6,7 +6,7 @@ module tb_inu_stg;
   parameter int unsigned IN_BITS = 12;
   parameter int unsigned MAX_STAGGER = 64;
   parameter int unsigned SMALL = 0;  // 1: the short test of the other builds
-  parameter int unsigned REGRANT = 0;  // 1: errors that outlive two grants, 2: many grants
+  parameter int unsigned REGRANT = 0;  // 1: only the ring errors that outlive later grants
 
   localparam int unsigned BeatW = 2 * IN_BITS;
   localparam int unsigned Pitch = (MAX_WIDTH * IN_BITS + 2047) / 2048;
@@ -1863,15 +1863,10 @@ module tb_inu_stg;
     rst_ni <= 1'b1;
     @(posedge clk_i);
 
-    // Ring errors that outlive two grants of their context run in a bench of their own.
-    if (REGRANT == 1) begin
+    // Ring errors that outlive later grants of their context run in a bench of their own.
+    if (REGRANT != 0) begin
       late_twice_run(0);
       late_twice_run(1);
-      end_test();
-      forever @(posedge clk_i);
-    end
-
-    if (REGRANT == 2) begin
       for (int later = 3; later <= 8; later++) begin
         for (int kind = 0; kind < 4; kind++) begin
           many_grants_run(later, kind, 0);
