@@ -431,4 +431,4 @@ The target is at most 640 kbit of SRAM and flops at 3840, counted by ``make synt
    * - Total
      - about 487
 
-``make synth`` measured 502.5 kbit on the default build of the present RTL: 464,896 physical macro bits in 41 macros and 37,567 flip-flops. The one-port wrapper keeps a read-hold register so that its output stays on the last read word through writes and idle cycles, as the behavioural model does, and the register-file wrapper packs two narrow words into one macro word through the write mask. The write of a packed word is registered next to its macros, so that each mask lane is driven by a register of its own. A read of the word that this register is writing takes the register's data, so a write is seen by every read from the next cycle on, as in the behavioural model.
+``make synth`` measured 502.8 kbit on the default build of the present RTL: 464,896 physical macro bits in 41 macros and 37,933 flip-flops. The one-port wrapper keeps a read-hold register so that its output stays on the last read word through writes and idle cycles, as the behavioural model does, and the register-file wrapper packs two narrow words into one macro word through the write mask. The write of a packed word is registered next to its macros, so that each mask lane is driven by a register of its own. A read of the word that this register is writing takes the register's data, so a write is seen by every read from the next cycle on, as in the behavioural model.

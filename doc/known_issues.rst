@@ -22,7 +22,7 @@ The layout runs unit by unit, and partition by partition for ``inu_snr``, ``inu_
 - Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.
 - ``make synth`` is not repeatable to the cell: six runs on the present RTL gave 86,254, 86,351, 86,607, 85,976, 85,958 and 86,423 cells for ``inu_snr``, five 32,696, 32,781, 32,890, 32,890 and 33,316 for ``inu_mrg`` and two 54,445 and 54,503 for ``inu_csr``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). On an earlier netlist, output beat 4 of the first frame had unknown pixel bits from an unknown start, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The smoke case from an unknown start was not run on the final netlist, so that start is covered only by the reset check of the whole netlist, which passes.
-- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The present netlist has 308,666 cells.
+- The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The present netlist has 309,862 cells.
 
 Area
 ----

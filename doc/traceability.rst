@@ -125,7 +125,7 @@ Function
    * - One 450 MHz clock for pixels, AXI and APB.
      - Architecture
      - ``make synth`` (slow corner, before placement). ``make pnr`` for the layout.
-     - +357.2 ps setup slack after synthesis, data pins only (``make synth``)
+     - +371.0 ps setup slack after synthesis, data pins only (``make synth``)
      - met after synthesis. The status after layout is that of the layout row under Sign-off (README: Layout)
 
 Builds
@@ -166,7 +166,7 @@ Targets
    * - Line storage of at most 640 kbit of SRAM and flops at 3840, reported by ``make synth``.
      - Architecture: Storage budget
      - ``make synth``, which fails above 640 kbit.
-     - 502.5 kbit (``make synth``)
+     - 502.8 kbit (``make synth``)
      - met
    * - No input overflow at 12 bits and 4K60 line timing, with 1 µs read latency and random stalls that hold the memory to 75% of its peak.
      - Interface: Input stream

@@ -74,8 +74,8 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Companding error, code step 0.5 sigma | below 0.25 sigma at every level | worst 0.164 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Merged output RMS error against float64 | below 0.25 sigma at every level | worst below 0.001 sigma over 16 octave bins | `make test` (`accuracy`) |
 | Frame rate at 3840 on one input port | 60 frames a second | 52 (port limit) | calculation: 450 MHz / (3,840 x 2,250 cycles), see known issues |
-| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.5 kbit (464,896 macro bits in 41 macros, 37,567 flip-flops) | `make synth` |
-| Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +357.2 ps | `make synth` |
+| Line storage at 3840 (SRAM macro bits plus flip-flops) | at most 640 kbit | 502.8 kbit (464,896 macro bits in 41 macros, 37,933 flip-flops) | `make synth` |
+| Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +371.0 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions of `inu_tnr` and `inu_snr`. The partitions of `inu_csr` were checked by `syn/port_paths.tcl` alone: the six paths of `inu_csr` in `inu_csr_bus`, as listed, and none in the other two | `make synth` |
 | Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by every unit and partition: `inu_rx`, `inu_stg`, `inu_mem`, `inu_mrg`, `inu_stat`, the three partitions of `inu_csr`, `inu_snr` and `inu_tnr` (see Layout below) | `make pnr` |
 | Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 27 s, run 72 s) | `make gls` |
@@ -91,18 +91,18 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 ### Area
 
-`make synth` keeps the eight units apart. Each unit takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts). Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block has 308,666 cells, 40,806 µm² of standard cells, 37,567 flip-flops and 19,680 µm² of macros. Yosys's ABC does not give the same cells from run to run: three runs on the RTL of `inu_snr` before its partitions gave 85,092, 86,072 and 84,918 cells, six on its present RTL 86,254, 86,351, 86,607, 85,976, 85,958 and 86,423, and two on the same `inu_stat` RTL 12,936 and 13,042. The table is from the last run, on the present RTL.
+`make synth` keeps the eight units apart. Each unit takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts). Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block has 309,862 cells, 41,006 µm² of standard cells, 37,933 flip-flops and 19,680 µm² of macros. Yosys's ABC does not give the same cells from run to run: three runs on the RTL of `inu_snr` before its partitions gave 85,092, 86,072 and 84,918 cells, six on its present RTL 86,254, 86,351, 86,607, 85,976, 85,958 and 86,423, and two on the same `inu_stat` RTL 12,936 and 13,042. The table is from the last run, on the present RTL.
 
 | Unit | Cells | Flip-flops | Macros | Macro bits | Standard cells (µm²) | Macros (µm²) | Input bits | Output bits |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | inu_rx | 16,238 | 1,010 | 0 | 0 | 1,822 | 0 | 1,238 | 178 |
-| inu_stg | 22,244 | 3,512 | 13 | 137,216 | 3,027 | 5,739 | 274 | 333 |
-| inu_mem | 2,423 | 569 | 0 | 0 | 376 | 0 | 628 | 415 |
-| inu_mrg | 33,316 | 3,572 | 8 | 65,536 | 4,426 | 2,752 | 348 | 51 |
-| inu_tnr | 80,603 | 11,952 | 4 | 24,576 | 11,311 | 1,009 | 585 | 327 |
-| inu_snr | 86,423 | 6,386 | 8 | 196,608 | 10,816 | 8,250 | 342 | 49 |
-| inu_stat | 12,891 | 2,372 | 8 | 40,960 | 1,925 | 1,930 | 111 | 76 |
-| inu_csr | 54,503 | 8,190 | 0 | 0 | 7,100 | 0 | 207 | 2,203 |
+| inu_stg | 24,613 | 3,878 | 13 | 137,216 | 3,351 | 5,739 | 274 | 333 |
+| inu_mem | 2,151 | 569 | 0 | 0 | 353 | 0 | 628 | 415 |
+| inu_mrg | 32,890 | 3,572 | 8 | 65,536 | 4,386 | 2,752 | 348 | 51 |
+| inu_tnr | 80,414 | 11,952 | 4 | 24,576 | 11,293 | 1,009 | 585 | 327 |
+| inu_snr | 86,088 | 6,386 | 8 | 196,608 | 10,768 | 8,250 | 342 | 49 |
+| inu_stat | 12,998 | 2,372 | 8 | 40,960 | 1,932 | 1,930 | 111 | 76 |
+| inu_csr | 54,445 | 8,190 | 0 | 0 | 7,098 | 0 | 207 | 2,203 |
 | top level | 25 | 4 | 0 | 0 | 3 | 0 | | |
 
 `inu_tnr` keeps every setting that feeds its arithmetic in its own registers behind the settings port (163 flip-flops), because the path from the port into its blend pipeline missed setup by 7.2 ps at WC after global routing.
