@@ -1246,9 +1246,13 @@ module tb_inu_stg;
   int pend_at_grant_seen;  // an error waiting for a context as it is granted
   int old_sent_runs;  // runs whose released frame was named on err_o just before the grant
   int old_late_runs;  // runs whose released frame was counted late
+  int both_late_seen;  // a late write error and a late read error of one frame in one cycle
 
   always @(posedge clk_i) begin
     if (rst_ni && u_dut.err_withheld) withheld_seen++;
+    if (rst_ni && u_dut.rsp_late && u_dut.rd_late && (u_dut.rsp_bad_num == u_dut.rd_err_num)) begin
+      both_late_seen++;
+    end
     if (rst_ni && u_dut.grant_q && u_dut.err_pend_q[u_dut.grant_ctx_q]) pend_at_grant_seen++;
   end
 
@@ -1385,6 +1389,51 @@ module tb_inu_stg;
     regrant_end(name, 2, at, offset >= 0);
   endtask
 
+  // Unit 0 is cut as in late_read_run, and the write of its long line 6, which no short line
+  // reads, fails too. That write response and the data of line 4 are held until unit 2 has taken
+  // context 0 again, and both reach inu_stg in one cycle, offset cycles after that grant. The
+  // two errors of one frame must count once. Unit 2 then has a write and a read error of its own.
+  task automatic late_both_run(input int offset);
+    string  name;
+    longint at;
+    int waited;
+    name = $sformatf("ring_late_both_%0d", offset);
+    alloc_begin(0);
+    add_unit(1, 1, 1, 32, 10);
+    u_lines_s[0] = 4;
+    force_rerr[0][4] = 1;
+    force_rerr[0][5] = 1;
+    force_werr[0][6] = 1;
+    add_unit(1, 1, 1, 32, 6);
+    add_unit(1, 1, 1, 32, 6);
+    force_werr[2][0] = 1;
+    force_rerr[2][2] = 1;
+    add_unit(1, 1, 0, 32, 6);
+    rdat_hold_u = 0;
+    rdat_hold_n = 4;
+    rdat_release = Never;
+    wrsp_hold_u = 0;
+    wrsp_hold_n = 6;
+    wrsp_release = Never;
+    sof_gate_u = 2;
+    sof_gate_until = Never;
+    fork
+      run_units(name);
+      begin
+        waited = 0;
+        while (!wrsp_held && waited < 5000) begin
+          @(posedge clk_i);
+          waited++;
+        end
+        if (!wrsp_held) fail($sformatf("%s: the write response of line 6 never held", name));
+        meet_grant(name, 1, at);
+        rdat_release = at + longint'(offset) - 15;
+        wrsp_release = at + longint'(offset);
+      end
+    join
+    regrant_end(name, 2, at, offset >= 0);
+  endtask
+
   // Two long frames without a partner take context 0 in turn, 1,300 cycles apart, while the
   // write responses of their last lines wait, and unit 2 takes context 0 a third time. The
   // responses arrive after that grant. With kind 0 both frames failed and each must be counted
@@ -1504,6 +1553,7 @@ module tb_inu_stg;
     pend_at_grant_seen = 0;
     old_sent_runs = 0;
     old_late_runs = 0;
+    both_late_seen = 0;
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
     @(posedge clk_i);
@@ -2086,12 +2136,13 @@ module tb_inu_stg;
         for (int offset = -5; offset <= 3; offset++) late_write_run(kind, offset);
       end
       for (int offset = -5; offset <= 3; offset++) late_read_run(offset);
+      for (int offset = -2; offset <= 3; offset++) late_both_run(offset);
       late_random_run();
       $display(
-          "ring_late: %0d events held back after a grant, %0d grants with an error waiting, %0d runs with the released frame on err_o, %0d counted late",
-          withheld_seen, pend_at_grant_seen, old_sent_runs, old_late_runs);
+          "ring_late: %0d events held back after a grant, %0d grants with an error waiting, %0d runs with the released frame on err_o, %0d counted late, %0d cycles with a late write and read error of one frame",
+          withheld_seen, pend_at_grant_seen, old_sent_runs, old_late_runs, both_late_seen);
       if (withheld_seen == 0 || pend_at_grant_seen == 0 || old_sent_runs == 0 ||
-          old_late_runs == 0) begin
+          old_late_runs == 0 || both_late_seen == 0) begin
         fail("ring_late: a case around the grant was not reached");
       end
     end else begin
