@@ -91,13 +91,8 @@ Features and cases
    * - Ring releases against a line start, another release, a held cut frame, a reset and write errors
      - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
-<<<<<<< HEAD
-   * - Ring errors of a frame whose context has been granted to a later frame, with the testbench granting the contexts as ``inu_csr`` does: failed write responses of a long frame released without a partner and failed reads of a frame cut short, ending from five cycles before that grant to three cycles after it, errors of the frame that then holds the context, and random errors on cut, released and short-only frames
-     - ``ring_late_write``, ``ring_late_read`` and ``ring_late_random`` in the ``inu_stg`` unit testbench (they reach the cover statements ``cover_ring_err_late`` and ``cover_ring_err_withheld`` of ``inu_stg``), ``unit/stg/stg_regrant`` (errors of two frames that held one context in turn, answered after a third frame took it, each counted once for its frame, and a failed read of a cut frame and a failed write response of a released frame held while their context goes to 3 to 8 later frames with ring lines and one-line frames without a long exposure pass, then returned in either order, with a frame that fails twice, a frame named on ``err_o`` before, more later frames failing, an error at the next grant of the context, and a ring full of 128 lines behind the held read)
-=======
    * - Ring errors of a frame whose context has been granted to a later frame, with the testbench granting the contexts as ``inu_csr`` does: failed write responses of a long frame released without a partner and failed reads of a frame cut short, ending from five cycles before that grant to three cycles after it, a failed write and a failed read of one cut frame answered in the same cycle around that grant, errors of the frame that then holds the context, and random errors on cut, released and short-only frames
-     - ``ring_late_write``, ``ring_late_read``, ``ring_late_both`` and ``ring_late_random`` in the ``inu_stg`` unit testbench (they reach the cover statements ``cover_ring_err_late`` and ``cover_ring_err_withheld`` of ``inu_stg``), ``unit/stg/stg_regrant`` (errors of two frames that held one context in turn, answered after a third frame took it, each counted once for its frame)
->>>>>>> review36b
+     - ``ring_late_write``, ``ring_late_read``, ``ring_late_both`` and ``ring_late_random`` in the ``inu_stg`` unit testbench (they reach the cover statements ``cover_ring_err_late`` and ``cover_ring_err_withheld`` of ``inu_stg``), ``unit/stg/stg_regrant`` (errors of two frames that held one context in turn, answered after a third frame took it, each counted once for its frame, and a failed read of a cut frame and a failed write response of a released frame held while their context goes to 3 to 8 later frames with ring lines and one-line frames without a long exposure pass, then returned in either order, with a frame that fails twice, a frame named on ``err_o`` before, more later frames failing, an error at the next grant of the context, and a ring full of 128 lines behind the held read)
      -
    * - Short frame ended by a short start of frame that is discarded, while ``ENABLE`` is clear or with every context held, cut mid-line or between lines, after a whole frame, without a long frame, as the last frame before the input stops, and with the short FIFO full
      - ``enable_clear_cut_short``, ``enable_clear_cut_lead`` (a short frame cut between lines 4 and 5 while its long frame leads by 8 lines, with a join end and a poll, so that the frame leaves before its long frame ends), ``enable_clear_discard_b2b`` (the discarded short start of frame that ends a frame cut mid-line is followed three cycles later by another with no short frame open, then by a frame whose starts of frame are both discarded and in which ``ENABLE`` is set again before short line 3. A poll checks that only the cut frame has left, and ``STATUS.CTX_BUSY`` is read at 0), ``enable_clear_cut_sfifo_full`` (output stalls that fill the short FIFO and drop the rest of a frame, and last past a short start of frame that arrives while ``ENABLE`` is clear, which must end that frame. In the second stall a frame with both starts of frame taken follows the discarded one, see the known-issues list), ``unit/rx`` (the frame end expected from the testbench's own rule, on both exposures), ``discarded_sof_ends_frame``, ``frame_end_waits_for_room`` and ``frame_end_leaves_sof_entry`` (the frame end waits behind a full FIFO and the paired start of frame after it takes a kept entry) in the ``inu_stg`` unit testbench
