@@ -78,8 +78,8 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Clock, slow corner, after synthesis, before placement, data pins (the reset tree is not built yet; `make pnr` times recovery and removal at each unit) | 450 MHz, no negative slack | worst setup slack +371.0 ps | `make synth` |
 | Input-to-output paths of the units | none, or only those the architecture note lists with their budget | 17, all listed (`inu_stg` 2, `inu_mem` 3, `inu_stat` 6, `inu_csr` 6), none in the six partitions of `inu_tnr` and `inu_snr`. The partitions of `inu_csr` were checked by `syn/port_paths.tcl` alone: the six paths of `inu_csr` in `inu_csr_bus`, as listed, and none in the other two | `make synth` |
 | Layout, every unit or partition routed with no DRC violation and no negative setup, hold, recovery or removal slack at WC and BC, with the present constraints | every unit or partition | met by every unit and partition: `inu_rx`, `inu_stg`, `inu_mem`, `inu_mrg`, `inu_stat`, the three partitions of `inu_csr`, `inu_snr` and `inu_tnr` (see Layout below) | `make pnr` |
-| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 27 s, run 72 s) | `make gls` |
-| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,766 cycles, 512 of 512 output beats compared with the reference model, 196 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 31 s, run 647 s) | `make gls` |
+| Reset from unknown state on the netlist | every control output known | all 14 control output bits (12 ports) known in every cycle after reset (compile 26 s, run 69 s) | `make gls` |
+| Gate-level smoke case on the netlist | passes | passes: `gls_smoke`, two 64 x 8 frames, 4,766 cycles, 512 of 512 output beats compared with the reference model, 196 APB accesses, flip-flops starting at zero and macro words at random data (Icarus, compile 24 s, run 701 s) | `make gls` |
 | Line and branch coverage of the RTL | 90% | 98.6% lines, 99.3% branches, 19 of 19 cover points of the test plan, 27 of 27 RTL cover statements | `make coverage` |
 | Mutants | 30 drawn, each killed, proved equivalent or waived (at most two) | 25 killed, 4 proved equivalent by eqy, 1 waived | `make mutants` |
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
