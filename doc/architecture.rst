@@ -97,7 +97,7 @@ Errors. ``inu_rx``, ``inu_stg`` and ``inu_tnr`` each report ``inu_err_evt_t`` ev
 
 An exposure of ``inu_rx`` follows its frame until the exposure's next start of frame, so a line past ``HEIGHT`` can arrive after the frame has left and its context has been granted to a later frame. ``inu_rx`` never charges such a class to that context. It keeps the classes it has delivered for each context's frame, hands them at the grant to the exposure that still follows the old frame (only one can, because the grant comes with a start of frame that moves the other exposure on), and reports each class of the old frame that is new to it, together with any class still waiting for it at the grant, as a count per class (``err_late``, at most three frames a class and cycle). ``inu_csr`` adds these counts to ``ERR_CNT`` and sets the class bits of ``IRQ_STATUS`` without recording them on any context. The classes that ``inu_rx`` raises (``GEOM_L``, ``GEOM_S``, ``OVERFLOW``, ``MISSING``) come from no other unit, so its own record of them is the frame's record.
 
-A ring write response or ring read can also come back after its frame has given up its context (a long frame released without a partner while its last line is being written, or a cut frame whose dropped reads are still out), and the memory may take any time to answer. ``inu_stg`` sees every grant, one cycle late. Every frame takes a 7-bit number with its first ring line. The ring writer carries the number with the line through its line order, burst tags and response tags, and the ring reader takes the number of its frame with each read into its read tags. Each context keeps the number of the frame that holds it, and one record per number says whether ``RING_ERR`` has been counted or recorded for that frame. An error whose number its context still holds belongs to the frame in the context and goes out as an event for it. Any other error is counted without a context, once for its frame, and not at all if the frame had ``RING_ERR`` recorded by its grant or counted since. A grant sets the record of the frame that gave the context up from what that frame has recorded. An error still waiting for the context at the grant, or leaving for it in the cycle after the grant, is counted the same way, and one that reaches ``inu_csr`` in the grant cycle itself is counted there against the old frame's bits and recorded on neither frame. The count takes the ``RING_ERR`` place in ``err_late``, because ``inu_rx`` never raises that class. The writer allocates a line only within 128 lines of its write-done pointer, and a slot with reads in flight is not reused, so every ring response comes back within 128 lines of the allocation pointer. 128 numbers take at least 128 lines, so a number is taken again only once no response of the frame that had it before can come back. That frame may still hold its context (its reference writes unanswered), so a number taken again is cleared from any context that still holds it, and that context's grant then writes no record. Simulation-only assertions in ``inu_stg`` check the number of every response against the number its line was given, and the distance of every response from the allocation pointer.
+A ring write response or ring read can also come back after its frame has given up its context (a long frame released without a partner while its last line is being written, or a cut frame whose dropped reads are still out), and the memory may take any time to answer. ``inu_stg`` sees every grant, one cycle late. Every frame with ring lines takes the next 7-bit number with its first ring line. The ring writer carries the number with the line through its line order, burst tags and response tags, and the ring reader takes the number of its frame with each read into its read tags. Each context keeps the number of the frame that holds it, and one record per number says whether ``RING_ERR`` has been counted or recorded for that frame. The grant that takes the context from a frame sets the frame's record from what the frame has recorded. An error whose number its context still holds belongs to the frame in the context and goes out as an event for it. Any other error is counted without a context and sets the record, so it counts only if the record was clear. An error still waiting for the context at the grant, or leaving for it in the cycle after the grant, is counted the same way, and one that reaches ``inu_csr`` in the grant cycle itself is counted there against the old frame's bits and recorded on neither frame. The count takes the ``RING_ERR`` place in ``err_late``, because ``inu_rx`` never raises that class. The writer allocates a line only within 128 lines of its write-done pointer, and a slot with reads in flight is not reused, so every ring response comes back within 128 lines of the allocation pointer. 128 numbers take at least 128 lines, so a number is taken again only once no response of the frame that had it before can come back. That frame may still hold its context (its reference writes unanswered), so a number taken again is cleared from any context that still holds it, and that context's grant then writes no record. Simulation-only assertions in ``inu_stg`` check the number of every response against the number its line was given, and the distance of every response from the allocation pointer.
 
 Contexts. ``inu_rx`` asks ``inu_csr`` for a context at each accepted long start of frame and at each short start of frame without a partner. The grant is in the same cycle. A context has two holds, the end of frame at the output and the completion of the frame's reference writes, and is free when both are released. ``inu_rx`` drops a context at once when it releases a long frame without a short partner.
 
@@ -367,7 +367,7 @@ The reader works on one line at a time. At the start of each frame it waits unti
 
 The writer keeps a write-response pointer, the sequence number (slot index and a wrap bit, 8 bits for 128 slots) just past the last line whose last burst has been answered. A line is answered when this pointer is 1 to 128 lines past it. The value 128 occurs when every slot is in use and every line has been answered, and the reader must then still read the oldest line.
 
-Each decision pushes a descriptor for the join, and the reader stalls while 16 descriptors wait. Read bursts leave through one request register, only while the read FIFO has room for a burst counted from both its fetch and its fill positions, and each burst pushes a tag (slot and context) with a last-burst flag. When the data of a flagged burst have returned, its slot is marked free. When the frame ends at the join while a line is half read, the flag of the newest tag is set, no further burst of that line is issued, and the release starts at the next line.
+Each decision pushes a descriptor for the join, and the reader stalls while 16 descriptors wait. Read bursts leave through one request register, only while the read FIFO has room for a burst counted from both its fetch and its fill positions, and each burst pushes a tag (slot, context and frame number) with a last-burst flag. When the data of a flagged burst have returned, its slot is marked free. When the frame ends at the join while a line is half read, the flag of the newest tag is set, no further burst of that line is issued, and the release starts at the next line.
 
 When the reader moves on to the next frame, it records the read FIFO position and the descriptor position where that frame starts, and it keeps the line length of the frame before for the unpacker. A frame end at the join then drops the descriptors and read FIFO data of the ended frame only, up to those positions, and the fetch starts again at the first burst of the next frame. The fetch can run a few words into that burst before the end, but never through it, because the unpacker stalls on a beat that the join does not take. A frame that the join cuts short while the reader is ahead has no unread line, because the reader had decided every line before it moved on.
 
