@@ -408,7 +408,7 @@ Budgets. The change adds the 133 flip-flops that the architecture note counts (1
 Review of the late ring error count
 -----------------------------------
 
-We reviewed the count of a ring error whose frame has given up its context (architecture note, Errors) with the RTL, against the interface note (Requests that meet), first with one mark a context, then with two marks a context, and then with the record per numbered frame that replaced the marks. Each case below was run in the top-level testbench against the model. Every review confirmed the grant timing: an error of the old frame is delivered by the grant cycle and counted there against the old bits, or counted late, and none reaches the new frame. The new frame's first long beat leaves ``inu_rx`` from a register, so its first line is allocated no earlier than the cycle after the grant, which the assertion ``grant_before_new_line`` checks.
+We reviewed the count of a ring error whose frame has given up its context (architecture note, Errors) with the RTL, against the interface note (Requests that meet), first with one mark a context, then with two marks a context, and then with the record per numbered frame that replaced the marks. Each case below was run in the top-level testbench against the model. Every review confirmed the grant timing. An error of the old frame is delivered by the grant cycle and counted there against the old bits, or counted late, and none reaches the new frame. The new frame's first long beat leaves ``inu_rx`` from a register, so its first line is allocated no earlier than the cycle after the grant, which the assertion ``grant_before_new_line`` checks.
 
 .. list-table::
    :header-rows: 1
@@ -425,8 +425,8 @@ We reviewed the count of a ring error whose frame has given up its context (arch
    * - Z2. Two marks still share a record three frames back. Frames 2 to 4 have no short exposure and take context 0 in turn, and the failed ring write of frame 2 is answered 4,500 cycles late, after frame 5 took the context. Frames 2 and 3 share a record, so the failed write of frame 3 is not counted. A frame cut short whose dropped read fails 9,000 cycles late, after two long frames without a partner held its context, is counted twice or not at all in the same way.
      - low
      - Fixed. Every frame takes a number with its first ring line, the number travels with its ring traffic, and one record per number keeps the frame's count (architecture note, Errors).
-     - ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under``, ``ring_werr_late_two_frames`` (failed with two marks, pass), ``unit/stg``
+     - ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under``, ``ring_werr_late_two_frames`` (failed with two marks, pass), ``unit/stg/stg_regrant``
    * - Z3. A record written for a number that a later frame has taken. Frame 0 records ``RING_ERR`` and keeps context 0 while its reference write responses are held, and 128 long frames without a short exposure take context 1 in turn, so frame 128 takes frame 0's number again. A failed ring write of frame 128 is answered about 3,000 cycles late. The grant of context 1 to frame 129 writes frame 128's record, and the grant of context 0 to frame 130 then overwrites it with frame 0's, so frame 128's error is not counted. With frame 0 clean and two failed writes of frame 128 answered on either side of frame 130's grant, the second is counted again.
      - low
      - Fixed. A number taken again is cleared from any context that still holds it, so the older frame's grant writes no record. By the 128-line bound no response of that frame can still come back.
-     - ``ring_werr_number_reused``, ``ring_werr_number_reused_twice`` (failed before the fix, pass)
+     - ``ring_werr_number_reused``, ``ring_werr_number_reused_twice`` (failed before the fix, pass), and the 128-line bound by the assertions ``write_response_near_alloc`` and ``read_response_near_alloc`` of ``inu_stg``, on in every case
