@@ -1709,11 +1709,12 @@ module tb_inu_stg;
   // Unit 0 is cut as in many_grants_run, and the failed read of its line 4 waits in the memory
   // while one-line frames without a long exposure and long frames of 12 lines without a partner
   // fill the ring to its 128 lines behind it. The write response of the last line of the
-  // ninth long frame fails and waits from before the ring is full until after it, so the last
-  // long frame's lines wait for their responses too. Long frames wait at their start of frame
-  // while the ring is full, and more frames without a long exposure pass. Then the write
-  // responses return, failing for the held line, for two lines of the last long frame and, near
-  // a grant, for the last line of the eighth, and the read after them.
+  // ninth long frame fails and waits from before the ring is full until after it, so the lines
+  // of the tenth wait for their responses too. Long frames wait at their start of frame while
+  // the ring is full, and more frames without a long exposure pass. Before that, the fifth long
+  // frame fails its first line while it holds context 0, and the eighth its last line near a
+  // grant. Then the write responses return, failing for the held line and for two lines of the
+  // tenth, and the read after them.
   task automatic ring_full_stall_run();
     string name;
     int    full_at;
