@@ -86,13 +86,14 @@ Right after frame 3's long start of frame each case reads ``STATUS.CTX_BUSY`` at
 
 Five more cases give one context to several frames while a ring response is outstanding, and read every counter from the model at the end (``counters``). In ``ring_werr_after_two_regrants`` a 64 x 8 frame without a short exposure fails two ring writes, answered 1,900 cycles late, while two later frames take its context in turn, and ``ERR_CNT[4]`` must read 1. ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants`` and ``ring_rerr_after_three_regrants_under`` answer a failed ring write or a dropped ring read 4,500 or 9,000 cycles late, after the context has been granted away from two later frames with ring lines, and ``ERR_CNT[4]`` must read 2, 1 and 2. In ``ring_werr_late_two_frames`` held reference write responses keep frames 0 and 1 in their contexts while frames 2 to 4, 114 x 9 long frames without a short exposure, and then frame 5 take the third context in turn, and the failed ring writes of line 3 of frames 2 and 3 are answered after frame 5's grant, about 4,600 and 2,900 cycles after their data, so ``ERR_CNT[4]`` must read 2.
 
-Two more cases let 128 frames with ring lines pass while one frame keeps its context, so that a ring number is taken again. Frame 0, a 64 x 8 frame at stagger 0 with the temporal filter on, keeps context 0 while its reference write responses are held, and 128 long frames without a short exposure take context 1 in turn, so frame 128 takes the number of frame 0. A failed ring write of frame 128 is answered about 3,000 cycles late, after frame 129 has taken context 1 and frame 130 context 0. In ``ring_werr_number_reused`` frame 0 records ``RING_ERR`` from a failed write of its line 2, and ``ERR_CNT[4]`` must read 2. In ``ring_werr_number_reused_twice`` frame 0 records nothing, frame 128 runs at stagger 4 and fails the writes of its lines 0 and 5, answered on either side of the grant to frame 130, and ``ERR_CNT[4]`` must read 1. Right after the long start of frame of frame 130 each case reads ``STATUS.CTX_BUSY`` at 1 and ``ERR_CNT[4]`` at 1 (``query``), and the second case also reads ``ERR_CNT[4]`` at 0 after that of frame 129.
+Two more cases let 128 frames with ring lines pass while one frame keeps its context, so that a ring number is taken again. Frame 0, a 64 x 8 frame at stagger 0 with the temporal filter on, keeps context 0 while its reference write responses are held, and 128 long frames without a short exposure take context 1 in turn, so frame 128 takes the number of frame 0. Frame 129 then takes context 1 and frame 130 context 0. In ``ring_werr_number_reused`` frame 0 records ``RING_ERR`` from a failed write of its line 2, a failed ring write of frame 128 is answered about 3,000 cycles late, after frame 130's grant, and ``ERR_CNT[4]`` must read 2. In ``ring_werr_number_reused_twice`` frame 0 records nothing, frame 128 runs at stagger 4 and fails the writes of its lines 0 and 5, answered about 2,150 cycles late on either side of the grant to frame 130, and ``ERR_CNT[4]`` must read 1. Right after the long start of frame of frame 130 each case reads ``STATUS.CTX_BUSY`` at 1 and ``ERR_CNT[4]`` at 1 (``query``), and the second case also reads ``ERR_CNT[4]`` at 0 after that of frame 129.
 
-``unit/stg/stg_regrant`` runs the same situation in the ``inu_stg`` unit testbench with many more grants. The testbench grants the contexts as ``inu_csr`` does and takes the frame of every ring line from the line's first beat, so it expects a frame's late errors to count once, unless ``err_o`` named that frame before, whatever the RTL keeps. A miscount fails with the frame, its context and the counts expected and seen. The runs are these:
+``unit/stg/stg_regrant`` gives one context to more later frames in the ``inu_stg`` unit testbench, while ring responses of earlier frames are held. The testbench grants the contexts as ``inu_csr`` does and takes the frame of every ring line from the line's first beat, so it expects a frame's late errors to count once, unless ``err_o`` named that frame before, whatever the RTL keeps. A miscount fails with the frame, its context and the counts expected and seen. The runs are these:
 
+- Two runs. Two long frames without a partner take context 0 in turn while the write responses of their last lines are held, and a third frame takes it. The responses return after that grant. In one run both frames fail and each must count once. In the other only the first fails, and ``err_o`` has named it for an earlier line, so it counts nothing.
 - 48 runs. Frame 0 is cut by a frame end while the reads of two of its dropped lines are in flight, and the memory holds back the failed first of them. Frame 1, a long frame released without a partner, fails its write and the memory holds its response. Context 0 then goes to 3 to 8 later one-line long frames released without a partner, with a one-line frame without a long exposure after each. The read returns 40 cycles before or after the write response. Variants fail the second read as well, fail a write of frame 0 while it holds its context, or fail the writes of two later frames, which return behind the held response.
-- 18 runs in which the write of the frame that held context 0 before the last grant fails and returns from five cycles before to three cycles after that grant, at 3 and 8 later frames. It must be named on ``err_o`` or counted late, once, and both happen.
-- One run in which the held read keeps the ring full. Long frames of 12 lines without a partner fill all 128 slots behind it, and the failed write response of the ninth waits from before the ring is full. The testbench keeps long frames at their start of frame while the ring is full, so no line is refused, and six frames without a long exposure pass meanwhile. Then the responses return, failing on four frames, and the read after them.
+- 18 runs in which the write of the frame that held context 0 before the last grant fails and returns from five cycles before to three cycles after that grant, at 3 and 8 later frames. It must be named on ``err_o`` or counted late, once, and the testbench fails unless both outcomes occur among the 18 runs.
+- One run in which the held read keeps the ring full. Long frames of 12 lines without a partner fill all 128 slots behind it, and the failed write response of the ninth waits from before the ring is full. The testbench keeps long frames at their start of frame while the ring is full, so no line is refused, and six frames without a long exposure pass meanwhile. Long frames fail writes on the way, one while it holds context 0 and one near a grant. Then the held response returns, failed, with two failed writes of the tenth long frame behind it, and the read after them.
 
 DRAM layout file
 ----------------
