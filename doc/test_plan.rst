@@ -71,7 +71,7 @@ Features and cases
      - ``unpaired_cut_long``, ``late_short_lead``, ``early_short_release``, ``early_short_pair``
      -
    * - Error responses on each stream
-     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr``, ``ring_werr_released_regranted`` (reduced from a random campaign, a long frame released without a partner whose failed ring write returns after the next long start of frame took its context), ``ring_werr_unread_after_cut`` (a failed write of a long line that a frame cut short never reads, counted for that frame), ``ring_werr_after_regrant`` (a failed write of the line that releases a long frame without a short partner, answered after the next long frame has taken the freed context) and ``ring_rerr_after_regrant`` (a failed read of a line that a frame cut short fetched and dropped, answered after a later frame has taken that frame's context), in both of which the later frame must leave clean and ``ERR_CNT`` must count the error once, and ``ring_werr_after_two_regrants`` (two failed ring writes of a long frame released without a partner, answered 1,900 cycles late after its context was granted twice, counted once), ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under`` and ``ring_werr_late_two_frames`` (a ring response more than two frame periods late, after the context went to three later frames, each frame's error counted once) (verification note, Ring errors after a context is granted again)
+     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr``, ``ring_werr_released_regranted`` (reduced from a random campaign, a long frame released without a partner whose failed ring write returns after the next long start of frame took its context), ``ring_werr_unread_after_cut`` (a failed write of a long line that a frame cut short never reads, counted for that frame), ``ring_werr_after_regrant`` (a failed write of the line that releases a long frame without a short partner, answered after the next long frame has taken the freed context) and ``ring_rerr_after_regrant`` (a failed read of a line that a frame cut short fetched and dropped, answered after a later frame has taken that frame's context), in both of which the later frame must leave clean and ``ERR_CNT`` must count the error once, and ``ring_werr_after_two_regrants`` (two failed ring writes of a long frame released without a partner, answered 1,900 cycles late after its context was granted twice, counted once), ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under`` and ``ring_werr_late_two_frames`` (a ring response answered after its context went to three later frames, each frame's error counted once), and ``ring_werr_number_reused`` and ``ring_werr_number_reused_twice`` (a frame takes the ring number of an older frame that still holds its context, and its failed ring writes, answered late around the next grant of the older frame's context, count once) (verification note, Ring errors after a context is granted again)
      - ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``
    * - Two paired short starts of frame in one output stall with the short FIFO at its fill limit, each taking an entry kept for it, then exact frames
      - ``two_sof_in_stall`` in the ``inu_stg`` unit testbench
@@ -92,7 +92,7 @@ Features and cases
      - ``release_line_start``, ``release_with_cut``, ``release_cut_held``, ``release_behind_release``, ``release_before_reset`` and ``release_werr`` in the ``inu_stg`` unit testbench
      -
    * - Ring errors of a frame whose context has been granted to a later frame, with the testbench granting the contexts as ``inu_csr`` does: failed write responses of a long frame released without a partner and failed reads of a frame cut short, ending from five cycles before that grant to three cycles after it, errors of the frame that then holds the context, and random errors on cut, released and short-only frames
-     - ``ring_late_write``, ``ring_late_read`` and ``ring_late_random`` in the ``inu_stg`` unit testbench (they reach the cover statements ``cover_ring_err_late`` and ``cover_ring_err_withheld`` of ``inu_stg``), ``unit/stg/stg_regrant`` (errors of two frames that held one context in turn, answered after a third frame took it, each counted once for its frame, and a failed read of a cut frame and a failed write response of a released frame held while their context goes to 3 to 8 later frames with ring lines and one-line frames without a long exposure pass, then returned in either order, with a frame that fails twice, a frame named on ``err_o`` before, more later frames failing, an error at the next grant of the context, and a ring full of 128 lines behind the held read)
+     - ``ring_late_write``, ``ring_late_read`` and ``ring_late_random`` in the ``inu_stg`` unit testbench (they reach the cover statements ``cover_ring_err_late`` and ``cover_ring_err_withheld`` of ``inu_stg``), ``unit/stg/stg_regrant`` (errors of two frames that held one context in turn, answered after a third frame took it, each counted once for its frame, and a failed read of a cut frame and a failed write response of a released frame, held while their context goes to 3 to 8 later frames with ring lines, with a one-line frame without a long exposure after each, then returned in either order, with a frame that fails twice, a frame named on ``err_o`` before, more later frames failing, an error at the next grant of the context, and a ring full of 128 lines behind the held read)
      -
    * - Short frame ended by a short start of frame that is discarded, while ``ENABLE`` is clear or with every context held, cut mid-line or between lines, after a whole frame, without a long frame, as the last frame before the input stops, and with the short FIFO full
      - ``enable_clear_cut_short``, ``enable_clear_cut_lead`` (a short frame cut between lines 4 and 5 while its long frame leads by 8 lines, with a join end and a poll, so that the frame leaves before its long frame ends), ``enable_clear_discard_b2b`` (the discarded short start of frame that ends a frame cut mid-line is followed three cycles later by another with no short frame open, then by a frame whose starts of frame are both discarded and in which ``ENABLE`` is set again before short line 3. A poll checks that only the cut frame has left, and ``STATUS.CTX_BUSY`` is read at 0), ``enable_clear_cut_sfifo_full`` (output stalls that fill the short FIFO and drop the rest of a frame, and last past a short start of frame that arrives while ``ENABLE`` is clear, which must end that frame. In the second stall a frame with both starts of frame taken follows the discarded one, see the known-issues list), ``unit/rx`` (the frame end expected from the testbench's own rule, on both exposures), ``discarded_sof_ends_frame``, ``frame_end_waits_for_room`` and ``frame_end_leaves_sof_entry`` (the frame end waits behind a full FIFO and the paired start of frame after it takes a kept entry) in the ``inu_stg`` unit testbench

@@ -74,7 +74,7 @@ Function
      - met
    * - An error response marks the frame bad and never hangs the engine.
      - Interface: Errors
-     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr`` (flagged frame, then exact frames), ``ref_werr_eof_hold`` (the error response of the last reference row while the frame's end-of-frame beat waits at the output), ``ring_werr_after_regrant`` and ``ring_rerr_after_regrant`` (a ring error answered after its frame's context went to a later frame, which must leave clean), ``ring_werr_after_two_regrants`` (two failed ring writes of a released frame answered after its context was granted twice, counted once), ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under`` and ``ring_werr_late_two_frames`` (a response more than two frame periods late, after the context went to three later frames, each frame's error counted once), ``unit/stg/stg_regrant`` (the same with 3 to 8 later frames and a full ring), ``unit/mem``, ``unit/stg``, ``unit/tnr``, cover points ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``.
+     - ``ring_rerr``, ``ring_werr``, ``ref_rerr``, ``ref_werr`` (flagged frame, then exact frames), ``ref_werr_eof_hold`` (the error response of the last reference row while the frame's end-of-frame beat waits at the output), ``ring_werr_after_regrant`` and ``ring_rerr_after_regrant`` (a ring error answered after its frame's context went to a later frame, which must leave clean), ``ring_werr_after_two_regrants`` (two failed ring writes of a released frame answered after its context was granted twice, counted once), ``ring_werr_after_three_regrants``, ``ring_rerr_after_three_regrants``, ``ring_rerr_after_three_regrants_under`` and ``ring_werr_late_two_frames`` (a response answered after the context went to three later frames, each frame's error counted once), ``ring_werr_number_reused`` and ``ring_werr_number_reused_twice`` (a late ring write error of a frame whose ring number a frame still holding its context had before, counted once), ``unit/stg/stg_regrant`` (a context given to 3 to 8 later frames while ring responses are held, and a full ring), ``unit/mem``, ``unit/stg``, ``unit/tnr``, cover points ``slverr_ring_read``, ``slverr_ring_write``, ``slverr_ref_read``, ``slverr_ref_write``.
      -
      - met
    * - Merge: short exposure scaled by the ratio with 8 fractional bits, saturation-aware blend weights, ghost detection against the per-exposure noise model over a same-colour neighbourhood, fallback to the short exposure.
