@@ -381,10 +381,10 @@ module inu_stg
   // ring line can be answered after its frame has given up its context and inu_csr has granted
   // it again, any number of times. Every frame takes a number with its first ring line, each
   // burst carries it, and one record per number says whether RING_ERR has been counted or
-  // recorded for that frame. An error of a number that no context holds is counted without a
-  // context, once. A response comes at most 128 lines after its line was allocated, and 128
-  // numbers take at least 128 lines, so a number is taken again only once its frame can no
-  // longer be answered.
+  // recorded for that frame. An error whose context no longer holds its number is counted
+  // without a context, once. A response comes back before allocation has run 128 lines past its
+  // line, and 128 numbers take at least 128 lines, so a number is taken again only once its
+  // frame can no longer be answered.
   localparam int unsigned NumN = 2 ** RingNumW;
 
   logic grant_q;
