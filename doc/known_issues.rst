@@ -53,7 +53,7 @@ Weaknesses
 - ``overflow_long_sof`` runs the short start of frame that takes over the context of a long frame whose start of frame beat was dropped (interface note, Overflow), and one that comes a cycle too late for it. The case reaches the drop by holding every memory request until the ring write buffer is full, which must happen within its 24-line frames, and the two outcomes differ at the ports only in the error classes of ``FRAME_STATUS``. That the takeover allocates no context, so that it needs no free one and takes no pending ``APPLY``, is checked only in the ``inu_rx`` unit test, because no case has every context held or an ``APPLY`` pending in that cycle.
 - ``tnr_settings_b2b`` brings a frame to ``inu_tnr`` while the previous frame's last pixels are still in its blend pipeline only where that frame has no long exposure, so it is a bad frame (``MISSING``). In runs outside the suite, a next frame with both exposures never got there at 1 µs latency, with the output always ready or ready in 50 or 70% of the cycles. With a 16-cycle memory and the output ready in 60 or 70% of the cycles it got there behind the bypassed first frame in every seed tried, and behind a filtered frame in one seed of three. These runs were made before the ring reader read the next frame ahead of the join, and were not repeated since.
 - A frame cut short is ended by the next start of frame of its exposure (interface note, Errors), as the requirements ask. If the sensor stops in the middle of a frame and sends no further start of frame, the cut frame stays in the block, because nothing else tells the block that the frame has ended. The same holds for a frame whose line ``HEIGHT`` - 1 lost its first beat to an overflow, which the interface note (Overflow) lets end only at the next short start of frame. A line ``HEIGHT`` - 1 that ends short in any other way ends its frame at once.
-- The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx`` and asserted for every slot in ``inu_stg_queue`` in every simulation (formal verification note, Helper invariants of ``inu_stg_queue``), but not proved, so traffic that no test drives could still break them. Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
+- The ring-queue proof (slot reuse and read after write response, unbounded by k-induction) rests on a contract of its neighbours: the ring writer keeps fewer than 128 lines waiting for write responses, and the ring reader reads, skips or returns a line only until a release reaches it. Both are argued from the RTL of ``inu_stg_wr``, ``inu_stg_rd`` and ``inu_rx`` and asserted for every slot in ``inu_stg_queue`` in every simulation (formal verification note, Helper invariants of ``inu_stg_queue``), but not proved, so traffic that no test drives could still break them. The frame numbers of the late ring error count rest on the same bound (architecture note, Errors). Which slots a release covers is taken from the queue itself. No cover task reaches reuse of a slot, which only the Verilator testbench reaches, and that each ring line is read once is checked by assertions, the memory model and ``make model``, not proved.
 - While a ring burst waits for its write data, ``inu_mem`` issues no new read. A memory too slow for the input rate can therefore hold reads back for as long as it stays slow. Reads then wait, and the short FIFO absorbs the delay.
 - The join reaches about 0.73 beats a cycle on 64-pixel lines, because the unused words of a line's last ring burst are fetched and dropped and each line start costs a cycle. Lines of 1,280 pixels and more run at one beat a cycle.
 - A ring line is read only after the whole long line has its write responses. With long and short beats interleaved beat by beat at stagger 0 and 3840, the short FIFO would have to hold a whole short line plus the round trip, and a cut frame's flush on top of that can overflow it. Sensors send lines whole, and no case interleaves beats at that width.
