@@ -20,7 +20,7 @@ The layout runs unit by unit, and partition by partition for ``inu_snr``, ``inu_
 - A unit laid out as partitions is never routed whole, so the wires between its partitions are timed only by ``make synth``, on the whole top before placement. Each partition meets its port budgets, and every signal between partitions leaves a register except the input ready of ``inu_snr``, which crosses from ``inu_snr_front`` into the table counter of ``inu_snr_mean``, and the allocation index and ok of ``inu_csr``, which are logic of the hold flip-flops of ``inu_csr_bus`` and end in the context writes of both context partitions. The budgets would accept up to 2,584 ps on that path, which has 2,172 ps, and only its short logic on each side keeps it well inside (design review, Review of the frame end, the shared select and the partitions). The crossing of ``inu_csr`` is short only in ``inu_csr_bus``. In each context partition the index and ok form the write enable of every context flip-flop (2,555 and 3,296), and after placement nothing times the two sides together (design review, Review of the partitions of inu_csr and the WIDTH clamp, X11, open).
 - ``make pnr`` counts a net as routed when it has a wire, and does not check that the wire reaches every pin of the net. An open inside a routed net is caught only where the router or the flow reports it.
 - Yosys prints the area of each cell type to three digits above 1,000 µm² (``1.01E+03``), and ``make synth`` sums these figures, so its area per unit carries that rounding.
-- ``make synth`` is not repeatable to the cell: six runs on the present RTL gave 86,254, 86,351, 86,607, 85,976, 85,958 and 86,423 cells for ``inu_snr``, five 32,696, 32,781, 32,890, 32,890 and 33,316 for ``inu_mrg`` and two 54,445 and 54,503 for ``inu_csr``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.
+- ``make synth`` is not repeatable to the cell: seven runs on the present RTL gave 86,254, 86,351, 86,607, 85,976, 85,958, 86,423 and 86,088 cells for ``inu_snr``, six 32,696, 32,781, 32,890, 32,890, 33,316 and 32,890 for ``inu_mrg`` and three 54,445, 54,503 and 54,445 for ``inu_csr``, and two on an earlier RTL 54,701 and 54,577 for ``inu_csr``. Each layout synthesizes its unit or partition again on its own, so its cell count differs from the ``make synth`` table too.
 - The gate-level smoke case passes only from a known start (flip-flops at zero). On an earlier netlist, output beat 4 of the first frame had unknown pixel bits from an unknown start, traced to ``inu_mrg_window``: the RTL selects away a line-buffer word and a register that were never written, but the synthesized sum lets their unknown bits through in simulation. The smoke case from an unknown start was not run on the final netlist, so that start is covered only by the reset check of the whole netlist, which passes.
 - The gate-level testbench is a reduced one (no stalls, interleaving, errors or resets, one case), because Icarus cannot read the top-level testbench and Verilator did not finish building the netlist of the RTL before the settings change (313,513 cells). The present netlist has 309,862 cells.
 
@@ -30,8 +30,8 @@ Area
 The block goes into a SoC where SRAM is the largest cost, so these units are listed because their logic area is out of proportion to their job (figures from ``make synth``, standard cells only).
 
 - ``inu_csr`` keeps its 1,956-bit register set four times in flip-flops (the pending set and three frame contexts), 8,190 flip-flops, 54,445 cells and 7,098 µm² or 17% of the standard-cell area. Its partitions added 11 flip-flops net (architecture note, Partitions). Removing the committed set saved 1,933 flip-flops, but the unit grew by about 5,600 cells and 40 µm², because the three-way selects of every consumer's fields now sit in it and a grant copies either the pending set or the newest context, a four-way select of the whole set. A register-file macro for the contexts, or contexts that hold only the per-frame fields, would do better.
-- ``inu_tnr`` takes 11,322 µm² (28%) with 11,952 flip-flops, now in three partitions for layout. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
-- ``inu_snr`` takes 10,745 µm² and 85,976 cells, now in three partitions for layout. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
+- ``inu_tnr`` takes 11,293 µm² (28%) with 11,952 flip-flops, now in three partitions for layout. Most of them are in four 15-stage pipelined square roots (about 2,160 flip-flops) and the delay lines beside them (about 2,220).
+- ``inu_snr`` takes 10,768 µm² and 86,088 cells, now in three partitions for layout. The spatial-by-range weight products now come from a table built once per frame, but 20 range-index multipliers (12 by 12 bits) and the normalization remain.
 
 Weaknesses
 ----------

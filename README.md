@@ -91,7 +91,7 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 ### Area
 
-`make synth` keeps the eight units apart. Each unit takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts). Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block has 309,862 cells, 41,006 µm² of standard cells, 37,933 flip-flops and 19,680 µm² of macros. Yosys's ABC does not give the same cells from run to run: three runs on the RTL of `inu_snr` before its partitions gave 85,092, 86,072 and 84,918 cells, six on its present RTL 86,254, 86,351, 86,607, 85,976, 85,958 and 86,423, and two on the same `inu_stat` RTL 12,936 and 13,042. The table is from the last run, on the present RTL.
+`make synth` keeps the eight units apart. Each unit takes only its own settings, of one frame context, through a select registered in `inu_csr`, and `inu_csr` holds the register set four times (the pending set and three contexts). Port bits count every input and output bit of the unit as its own top (`syn/port_paths.tcl`). In all, the block has 309,862 cells, 41,006 µm² of standard cells, 37,933 flip-flops and 19,680 µm² of macros. Yosys's ABC does not give the same cells from run to run: three runs on the RTL of `inu_snr` before its partitions gave 85,092, 86,072 and 84,918 cells, seven on its present RTL 86,254, 86,351, 86,607, 85,976, 85,958, 86,423 and 86,088, and four on the same `inu_stat` RTL 12,936, 13,042, 12,891 and 12,998. The table is from the last run, on the present RTL.
 
 | Unit | Cells | Flip-flops | Macros | Macro bits | Standard cells (µm²) | Macros (µm²) | Input bits | Output bits |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
