@@ -51,6 +51,12 @@ export HOLD_SLACK_MARGIN = 10
 ifeq ($(UNIT),inu_mrg)
 export HOLD_SLACK_MARGIN = 40
 endif
+# inu_stg met hold at BC by 9 ps at 10 ps, and after the frame numbers were added its routed
+# wires left paths from the read data inputs into the read FIFO's macros 9.4 ps short, so it
+# takes the same margin. Its setup slack after routing was 112 ps at WC.
+ifeq ($(UNIT),inu_stg)
+export HOLD_SLACK_MARGIN = 40
+endif
 # The flow stops hold repair when new buffers reach 20% of the cells or after 10,000 passes. A
 # unit as its own top has hundreds of input ports, most of them straight into a register, so
 # syn/platform.tcl raises both limits.
