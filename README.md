@@ -111,7 +111,7 @@ The coverage figures are from the `.ci/run` above, one run of the whole suite wi
 
 Each unit is laid out as its own top from the one `syn/config.mk` and `syn/constraint.sdc`, at the full default build. Every input and output of a unit has a maximum delay of 880 ps, counted from the clock at a register of the unit, because the neighbouring units hang on the same clock tree. The two sides of a unit boundary share the minimum delay: an output must hold its data for 16 ps past the clock (output minimum -16 ps) and an input counts on exactly that (input minimum 16 ps), half the fastest clock-to-output delay of the library's flip-flops at the BC corner, so hold across the boundary is signed off by the units on both sides. Hold has an uncertainty of its own of 20 ps, while setup keeps 50 ps, because cycle-to-cycle jitter does not enter a check made on one edge. A unit's `rst_ni` comes from the reset synchronizer in `inu_top`, so it is timed like any other input, which checks recovery and removal. At the top, `rst_ni` enters that synchronizer and is a false path. `clk_i` takes the middle of the bottom edge with no other pin within 1 µm (`syn/io_clock.tcl`), because the clock root is routed with double spacing.
 
-Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and the two context partitions of `inu_csr` 25% with a placement density of 0.40 for their dense selects. `inu_mrg` repairs hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left and bottom edges and the lower right corner to the macros and sit two tracks apart. `syn/config.mk` gives the reason for each.
+Most units are placed at 40% utilization. `inu_rx` and `inu_stg` get 30% and 25% for their pins and their tallest macro, and the two context partitions of `inu_csr` 25% with a placement density of 0.40 for their dense selects. `inu_mrg` and `inu_stg` repair hold to a margin of 40 ps instead of 10 ps, and the pins of `inu_stg` leave its left and bottom edges and the lower right corner to the macros and sit two tracks apart. `syn/config.mk` gives the reason for each.
 
 `inu_snr`, `inu_tnr` and `inu_csr` are too large to route in 24 GB as one top (about 86,000, 80,000 and 55,000 cells, and detailed routing needs about 0.3 GB per thousand cells), so each is laid out as three partitions (architecture note, Partitions). A partition is laid out as its own top from the same `syn/config.mk` and `syn/constraint.sdc`, with the same port budgets. No partition has an input-to-output path except the six paths of `inu_csr` that pass through its APB sequencer in `inu_csr_bus`. The other five units run whole.
 
@@ -122,7 +122,7 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | Unit or partition | Attempt | RTL | Cells | Utilization | Setup WC / BC | Hold WC / BC | Recovery WC / removal BC | Nets unrouted | DRC | Hours, peak GB | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | inu_rx | 1 | present | 16,543 | 32% | +432.4 / +876.9 | +25.6 / +10.3 | +935.9 / +27.0 | 0 of 17,978 | 0 | 0.91, 5.7 | met |
-| inu_stg | 2 | present | 23,720 | 26% | +92.0 / +260.2 | +28.1 / +9.0 | +783.9 / +31.9 | 0 of 25,793 | 0 | 0.80, 13.3 | met |
+| inu_stg | 2 | present | 27,935 | 27% | +109.1 / +264.6 | +89.5 / +17.1 | +676.4 / +51.4 | 0 of 30,087 | 0 | 0.87, 13.0 | met |
 | inu_mem | 1 | present | 3,333 | 53% | +103.5 / +263.9 | +20.2 / +6.9 | +1,043.6 / +15.4 | 0 of 4,088 | 0 | 0.20, 1.8 | met |
 | inu_mrg | 1 | present | 35,823 | 42% | +460.2 / +996.8 | +87.0 / +25.0 | +1,047.5 / +44.2 | 0 of 36,287 | 0 | 0.81, 11.2 | met |
 | inu_stat | 1 | present | 12,850 | 42% | +203.8 / +312.8 | +31.2 / +10.9 | +793.1 / +29.4 | 0 of 14,740 | 0 | 1.37, 5.8 | met |
@@ -136,7 +136,7 @@ Each row is from `make pnr UNIT=<unit or partition>` (worst slack in ps), with t
 | inu_tnr_back | 1 | present | 26,256 | 42% | +283.0 / +691.8 | +32.4 / +13.2 | +1,147.5 / +13.2 | 0 of 26,507 | 0 | 0.73, 8.0 | met |
 | inu_tnr_ctrl | 1 | present | 22,855 | 43% | +227.4 / +760.8 | +19.9 / +10.5 | +738.9 / +22.3 | 0 of 24,840 | 0 | 0.78, 7.4 | met |
 
-Every row that met has every net routed and no DRC violation. The runs ran two to five at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each. A run that reached detailed routing waited there while the expected peaks of the detailed routings already running and its own would have passed about 20 GB, and the hours in the table leave out that wait. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 28% to 44% utilization, and 0.56 GB per thousand for `inu_stg` at 26%, whose die is sized for its tallest macro. On the present RTL the first attempt of `inu_stg` stopped in global routing, because its pins, one track apart on the right edge, overflowed the router's capacity of the edge cells there (GRT-0116, 7 on 6, 3 in all). With its pins two tracks apart the second attempt met. Every other unit and partition met at its first attempt on the RTL that it sees now. Each run took the tree of its day, and for `inu_mrg` and `inu_snr_mean` the only later change that their RTL reads is a set of package types and functions that they do not use.
+Every row that met has every net routed and no DRC violation. The runs ran two to five at a time on a machine of 8 cores and 24 GB, with 2 or 3 threads each. A run that reached detailed routing waited there while the expected peaks of the detailed routings already running and its own would have passed about 20 GB, and the hours in the table leave out that wait. The peak of detailed routing was about 0.3 to 0.4 GB per thousand cells at 28% to 44% utilization, and 0.47 GB per thousand for `inu_stg` at 27%, whose die is sized for its tallest macro. On the present RTL the first attempt of `inu_stg`, with a hold margin of 10 ps, missed hold at BC by 9.4 ps (total -250.9 ps) on paths from its read data inputs into the register-file macros of its read FIFO, with every net routed, no DRC violation and setup at +112.2 ps (WC). With a margin of 40 ps the second attempt met. Every other unit and partition met at its first attempt on the RTL that it sees now. Each run took the tree of its day, and for `inu_mrg` and `inu_snr_mean` the only later change that their RTL reads is a set of package types and functions that they do not use.
 
 ## Release
 
