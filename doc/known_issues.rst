@@ -8,7 +8,7 @@ Targets
 
 - The input port carries two 3840-wide exposures at 52 frames a second, not 60. A 3840 line pair needs 3,840 beats on a port of one beat a cycle, and a 4K60 line has 3,333 cycles. No design behind this port can close it. The bandwidth target is therefore measured at 4K60 line timing at 3,296 pixels (``bw_4k60`` and ``bw_4k60_tnr``) and at 3840 at the densest port timing with the memory at 65% (``bw_3840_dense``).
 - At a code step of 0.5 sigma the temporal-noise reduction sits at the target's edge (reference-model runs of ``noise_tnr`` at that step, outside any make target, gave 2.395 to 2.478 after 12 frames for seeds 43 to 45, against at least 2.4), because the reference is re-quantized in every frame. The ``noise_tnr`` run uses a step of 0.35 sigma.
-- ``.ci/run`` took 1,116 s on two cores with the other cores mostly idle. ``make lint``, ``make elab`` and ``make test`` took 618 s together, 18 s over their aim of ten minutes (``make test`` alone 588 s). An earlier run on the same RTL, with a layout on other cores, took 588 s for the three.
+- ``make lint``, ``make elab`` and ``make test`` meet their aim of ten minutes only on an otherwise quiet machine. In the last ``.ci/run`` (1,011 s on two cores, the other cores mostly idle) they took 511 s together. An earlier run on the same RTL, with a layout and a test campaign on the other cores, took 693 s for the three.
 - ``min_period_64x15_s12_l86`` and its ``_snr`` copy fail and are listed in ``dv/tests/known_issues.txt`` (verification note, Frame period cases). At the 1,302-cycle period that the context budget sets, their frames need 73.7% of the memory's peak, and the case gives the memory 75%. The memory's queues then grow until a frame falls behind and a ring line of its long exposure is lost (``ring line 157`` and ``ring line 145`` in the DRAM checker). Both pass with the memory at 100%, as do the three other cases at the shortest period that failed before the temporal filter read ahead. The requirements set the 75% figure at 4K60 line timing, where these frames do not apply, so this is a margin of the memory and not a hang, but the interface note allows the timing.
 - In runs outside the suite with the memory at 75%, write responses after 450 cycles, the temporal filter on and ``DY`` of 0, 172 x 16 frames at stagger 0 with 172-cycle line pairs (2,752-cycle period, 74.4% of the memory's peak) and 176 x 13 frames at stagger 4 with 176-cycle line pairs (2,330 cycles, 71.4%) lost a ring line in the same way, although ``period.py`` calls both legal. With write responses after 20 cycles the second passed and the first did not. Lines of 172 to 176 pixels move two bursts on each stream for little more than one burst of data.
 

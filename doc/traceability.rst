@@ -327,8 +327,8 @@ Sign-off
    * - CI within half an hour.
      - README: Build and test
      - ``.ci/run``.
-     - 1,116 s on two cores (``.ci/run``)
-     - met; ``make lint``, ``make elab`` and ``make test`` took 618 s against their aim of ten minutes (known issues)
+     - 1,011 s on two cores (``.ci/run``)
+     - met; ``make lint``, ``make elab`` and ``make test`` took 511 s against their aim of ten minutes (known issues)
    * - A release has every feature and no known data corruption or hang.
      - Known issues
      - ``release_reuse`` and the other release cases of ``unit/stg``, the ``release_unpaired_*`` top-level cases and the ring reader model of ``make model`` for the release of slots, which was the last known hang. ``tnr_odd_height`` for the reference row clamp at an odd ``HEIGHT``, the last known corruption, found by the stress runs outside the suite (verification note, Stress runs).

@@ -58,7 +58,7 @@ The test command is `make lint elab test`. `.ci/run` runs `make lint`, `make ela
 
 Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tests also run the two ends of the tested ranges, (1280, 10, 8) and (4096, 14, 64), and one build in between, (2686, 13, 37).
 
-`.ci/run` took 19 minutes on two cores (1,116 s, `env HOME=<empty folder> CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present tree, with the other cores mostly idle): lint 15 s, elab 15 s, test 588 s, coverage 3 s, formal 31 s, mutants 449 s, and it ended with `226 passed, 0 failed`, with eleven expected failures (Known issues). `make lint`, `make elab` and `make test` took 618 s together, 18 s over their aim of ten minutes.
+`.ci/run` took 17 minutes on two cores (1,011 s, `env HOME=<empty folder> CI=true taskset -c 6,7 bash .ci/run` in a fresh clone of the present tree, with the other cores mostly idle): lint 11 s, elab 12 s, test 488 s, coverage 4 s, formal 32 s, mutants 464 s, and it ended with `232 passed, 0 failed`, with eight expected failures (Known issues). `make lint`, `make elab` and `make test` took 511 s together, within their aim of ten minutes.
 
 ## Measured results
 
@@ -85,7 +85,7 @@ Builds: the default is `MAX_WIDTH` 3840, `IN_BITS` 12, `MAX_STAGGER` 64. The tes
 | Formal proofs | ordering, ownership, nothing lost, progress; a bounded proof states its depth | FIFO, contexts, memory master and ring queue proved unbounded; 23 of 23 proof, cover and simulation jobs pass | `make formal` |
 | Model checks | ownership, data, order and deadlock of the ring and reference requests; a model past five minutes is cut down | three models pass, nine deliberate test faults caught (note Model check of the memory ordering rules) | `make model` |
 | Lint and elaboration | no unwaived warning; no latch, loop, undriven or multiply driven net | pass on the four builds, with behavioural RAMs and with the macros | `make lint`, `make elab` |
-| CI time, six targets | aims at half an hour | 1,116 s on two cores | `.ci/run` |
+| CI time, six targets | aims at half an hour | 1,011 s on two cores | `.ci/run` |
 
 The coverage figures are from the `.ci/run` above, one run of the whole suite with random initial state.
 
