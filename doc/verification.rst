@@ -95,6 +95,8 @@ Two more cases let 128 frames with ring lines pass while one frame keeps its con
 - 18 runs in which the write of the frame that held context 0 before the last grant fails and returns from five cycles before to three cycles after that grant, at 3 and 8 later frames. It must be named on ``err_o`` or counted late, once, and the testbench fails unless both outcomes occur among the 18 runs.
 - One run in which the held read keeps the ring full. Long frames of 12 lines without a partner fill all 128 slots behind it, and the failed write response of the ninth waits from before the ring is full. The testbench keeps long frames at their start of frame while the ring is full, so no line is refused, and six frames without a long exposure pass meanwhile. Long frames fail writes on the way, one while it holds context 0 and one near a grant. Then the held response returns, failed, with two failed writes of the tenth long frame behind it, and the read after them.
 
+A random campaign ran 5,791 cases on the default build against the record per numbered frame, with the seed of each recorded and the script not committed. The cases had 64 to 128 pixel lines, 8 to 12 lines, stagger 0 to 8, the temporal filter on or off, and 6 to 14 frames mixing whole, long-only, short-only and cut frames, with reference write responses held, ring write responses 450 to 20,000 cycles late, ring reads up to 20,000 cycles late and one to four ring errors each, and every case read the counters and ``FRAME_STATUS`` from the model at its end. Up to 12 grants passed while an error response was out, and in 381 cases the ring filled. No case showed the block departing from the interface note. Three cases failed because a start of frame found no free context, which the generator should have avoided at such latencies. The same generator, run on a copy of the block with two marks a context, failed 63 of 610 cases with two or more grants while an error was out.
+
 DRAM layout file
 ----------------
 
