@@ -1585,6 +1585,38 @@ module tb_inu_stg;
   endtask
 
   // MANY GRANTS OF ONE CONTEXT
+  // unit 0, cut while the failed read of its line 4 is in flight
+  task automatic cut_unit_zero();
+    alloc_begin(0);
+    plan_on = 1;
+    add_unit(1, 1, 5, 16, 12);
+    u_lines_s[0] = 4;
+    u_end[0] = 1;
+    force_rerr[0][4] = 1;
+    plan_late[0] = 1;
+  endtask
+
+  // a one-line long frame without a partner on context 0
+  task automatic add_line_on_zero(output int u);
+    u = n_units;
+    add_unit(1, 0, 0, 16, 4);
+    u_lines_l[u]  = 1;
+    u_ctx_want[u] = 0;
+  endtask
+
+  // Two paired frames close the run. The data of unit 0 line 4 and the write response of unit 1
+  // wait in the memory until the run releases them.
+  task automatic hold_first_answers();
+    add_unit(1, 1, 1, 16, 6);
+    add_unit(1, 1, 0, 16, 6);
+    rdat_hold_u  = 0;
+    rdat_hold_n  = 4;
+    rdat_release = Never;
+    wrsp_hold_u  = 1;
+    wrsp_hold_n  = 0;
+    wrsp_release = Never;
+  endtask
+
   // Unit 0 (context 0) is cut by a frame end after four short lines, while the reads of its long
   // lines 4 and 5 are in flight, and the data of line 4 wait in the memory. Unit 1, a one-line
   // long frame without a partner, then takes context 0, and the response of its write waits too.
@@ -1597,31 +1629,24 @@ module tb_inu_stg;
   // paired frames close the run.
   task automatic many_grants_run(input int later, input int kind, input bit write_first);
     string name;
+    int released;
     int first_later;
     int last_later;
     int on_zero;
     name = $sformatf("ring_many_grants_%0d_%0d_%0d", kind, later, write_first);
-    alloc_begin(0);
-    plan_on = 1;
-    add_unit(1, 1, 5, 16, 12);
-    u_lines_s[0] = 4;
-    u_end[0] = 1;
-    force_rerr[0][4] = 1;
+    cut_unit_zero();
     if (kind == 1) force_rerr[0][5] = 1;
-    if (kind == 2) force_werr[0][1] = 1;
-    plan_late[0] = (kind == 2) ? 0 : 1;
-    add_unit(1, 0, 0, 16, 4);
-    u_lines_l[1] = 1;
-    u_ctx_want[1] = 0;
-    force_werr[1][0] = 1;
-    plan_late[1] = 1;
+    if (kind == 2) begin
+      force_werr[0][1] = 1;
+      plan_late[0] = 0;
+    end
+    add_line_on_zero(released);
+    force_werr[released][0] = 1;
+    plan_late[released] = 1;
     first_later = n_units;
     for (int i = 0; i < later; i++) begin
       int u;
-      u = n_units;
-      add_unit(1, 0, 0, 16, 4);
-      u_lines_l[u]  = 1;
-      u_ctx_want[u] = 0;
+      add_line_on_zero(u);
       if (kind == 3 && (i == 1 || i == later - 1)) begin
         force_werr[u][0] = 1;
         plan_late[u] = 1;
@@ -1629,14 +1654,7 @@ module tb_inu_stg;
       last_later = u;
       add_unit(0, 1, 0, 16, 1);
     end
-    add_unit(1, 1, 1, 16, 6);
-    add_unit(1, 1, 0, 16, 6);
-    rdat_hold_u  = 0;
-    rdat_hold_n  = 4;
-    rdat_release = Never;
-    wrsp_hold_u  = 1;
-    wrsp_hold_n  = 0;
-    wrsp_release = Never;
+    hold_first_answers();
     fork
       run_units(name);
       begin
@@ -1672,27 +1690,17 @@ module tb_inu_stg;
   task automatic many_grants_edge_run(input int later, input int offset);
     string  name;
     longint at;
+    int     released;
     int     previous;
     int     last;
     name = $sformatf("ring_many_grants_edge_%0d_%0d", later, offset);
-    alloc_begin(0);
-    plan_on = 1;
-    add_unit(1, 1, 5, 16, 12);
-    u_lines_s[0] = 4;
-    u_end[0] = 1;
-    force_rerr[0][4] = 1;
-    plan_late[0] = 1;
-    add_unit(1, 0, 0, 16, 4);
-    u_lines_l[1] = 1;
-    u_ctx_want[1] = 0;
-    force_werr[1][0] = 1;
-    plan_late[1] = 1;
+    cut_unit_zero();
+    add_line_on_zero(released);
+    force_werr[released][0] = 1;
+    plan_late[released] = 1;
     for (int i = 0; i < later; i++) begin
       int u;
-      u = n_units;
-      add_unit(1, 0, 0, 16, 4);
-      u_lines_l[u]  = 1;
-      u_ctx_want[u] = 0;
+      add_line_on_zero(u);
       if (i == later - 2) begin
         previous = u;
         force_werr[u][0] = 1;
@@ -1701,14 +1709,7 @@ module tb_inu_stg;
       if (i != later - 2) add_unit(0, 1, 0, 16, 1);
       last = u;
     end
-    add_unit(1, 1, 1, 16, 6);
-    add_unit(1, 1, 0, 16, 6);
-    rdat_hold_u = 0;
-    rdat_hold_n = 4;
-    rdat_release = Never;
-    wrsp_hold_u = 1;
-    wrsp_hold_n = 0;
-    wrsp_release = Never;
+    hold_first_answers();
     sof_gate_u = last;
     sof_gate_until = Never;
     fork
@@ -1771,14 +1772,8 @@ module tb_inu_stg;
     int    tenth;
     int    eighth;
     name = "ring_many_grants_full";
-    alloc_begin(0);
-    plan_on = 1;
-    add_unit(1, 1, 5, 16, 12);
-    u_lines_s[0] = 4;
-    u_end[0] = 1;
-    force_rerr[0][4] = 1;
+    cut_unit_zero();
     force_rerr[0][5] = 1;
-    plan_late[0] = 1;
     for (int i = 0; i < 10; i++) begin
       int u;
       u = n_units;
